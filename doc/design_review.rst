@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
+cases through it and reported the faults they could show. A second reading of the plan against the
+requirements added cases R2-1 to R2-6. Each row gives the failing case, its severity, the fix now in
+the design, and the test or run that covers it. "Not yet" means the covering test does not exist in
+this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Newton's iteration x = x(2 - p0 x) converges to +p0^-1, so for p0 = 3 it gives 0xAAAAAAAB
+       instead of 0x55555555 and every product with a nonzero quotient is wrong.
+     - serious
+     - The multiplier negates the iterate to form q = -p^-1 mod 2^32.
+     - ``test-mmul`` (random odd moduli, p = 3)
+   * - 2
+     - CRT first halves parked in output slots deadlock a one-core build with two partitions, and
+       a four-core build with eight.
+     - serious
+     - First halves park in a dedicated hand-over buffer of ``num_cores`` entries, a first half is
+       dispatched only when an entry is free, and second halves are served right after newly
+       backlogged partitions.
+     - not yet
+   * - 3
+     - With unequal primes the short half reaches Garner before s_p exists.
+     - serious
+     - Both halves use n/2-bit operands and an n/2 + 64-bit exponent, and import refuses primes
+       that are not both exactly n/2 bits.
+     - not yet
+   * - 4
+     - Four cores owning one key-port cycle in four leave no cycle for write-back, import or
+       zeroization, so blinding locks are never released.
+     - serious
+     - A five-cycle frame with one phase per core and one shared phase; pair write-back uses the
+       core's own phase.
+     - not yet
+   * - 5
+     - A job dispatched one cycle later waits up to three more cycles for its first key word, so
+       identical jobs differ in core-busy time.
+     - serious
+     - Dispatch only on frame phase 0.
+     - not yet
+   * - 6
+     - Garner fails when s_q >= p (p = 11, q = 13, s_p = 0, s_q = 12 gives -1), and the alarm is
+       raised.
+     - serious
+     - s_q is reduced mod p with one product before Garner.
+     - not yet
+   * - 7
+     - A weight-1 partition that went idle in debt waits about 800k cycles for its next job.
+     - serious
+     - Replenishment credits idle partitions too, capped at one quantum.
+     - not yet
+   * - 8
+     - Verify-after-sign time follows e, so private operations of one size differ by up to 8,205
+       cycles between keys.
+     - serious
+     - e is odd with 3 <= e < 2^32 and verify uses one fixed schedule over 32 exponent bits.
+     - not yet
+   * - 9
+     - m = N + 1 signs to 1, verify fails, and any tenant can raise the alarm.
+     - serious
+     - The message is compared with N first and the job completes with ``OUT_OF_RANGE``, no alarm,
+       unused charge refunded.
+     - not yet
+   * - 10
+     - One failed completion write drops the completions of the partition's other jobs.
+     - serious
+     - Undeliverable records go to a per-partition completion overflow FIFO.
+     - not yet
+   * - 11
+     - A reset frees an output slot that an issued burst still reads, and the rest of the burst
+       writes another partition's result into the reset partition's buffer.
+     - serious
+     - A slot stays allocated until its bursts have their write responses, and beats after a reset
+       go out with ``WSTRB`` zero.
+     - not yet
+   * - 12
+     - An entropy failure after dispatch leaves a job without its nonce.
+     - serious
+     - A job's entropy words move into the core at dispatch, and only unassigned words are flushed.
+     - not yet
+   * - 13
+     - The public window table overflows the operand banks at the 2,048-bit build.
+     - serious
+     - The window cap follows the table region of the build.
+     - not yet
+   * - 14
+     - A reset during key generation leaves the key generator waiting forever.
+     - serious
+     - The reset aborts and scrubs the key generator.
+     - not yet (key generation is not in this release)
+   * - 15
+     - A reset between dispatch and pair write-back leaves the blinding lock held.
+     - serious
+     - An abort releases the lock.
+     - not yet
+   * - 16
+     - ECDSA verify with u1 G + u2 Q at infinity raises the alarm.
+     - serious
+     - A result at infinity is an invalid signature; output points are checked only for secret-key
+       operations.
+     - not yet (ECC is not in this release)
+   * - 17
+     - t arrives too late to issue t p_2 on the three-stage path.
+     - minor
+     - One bubble a pass or a third single-cycle multiplier in the quotient unit.
+     - ``test-mmul`` (cycle counts)
+   * - 18
+     - Idle PEs of a short last pass still apply a reduction step.
+     - minor
+     - The result is taken from the last PE holding a digit.
+     - ``test-mmul`` (m = 12, 17, 18)
+   * - 19
+     - Pass feedback needs 3.5 to 7 Kbit of flops per core at m = 128.
+     - minor
+     - The feedback queue lives in a result-bank register.
+     - ``test-mmul`` (port checks)
+   * - 20
+     - A 512-bit Miller-Rabin round exceeds the fairness error budget.
+     - minor
+     - The fairness mix uses 256-bit rounds.
+     - not yet
+   * - 21
+     - The listed RSA-4096 record took 69 slots, so only seven keys fit.
+     - minor
+     - R^2 mod N is computed in the verify step, which brings the record to 61 slots.
+     - not yet
+   * - 22
+     - Measured from the doorbell, the light-load bound cannot hold for 4,096-bit jobs.
+     - minor
+     - Both times are taken from the cycle the job is ready on chip, and a newly backlogged
+       partition's fetch starts within a fixed number of cycles of its doorbell.
+     - not yet
+   * - R2-1
+     - One tenant's RSA-4096 key generation holds the single key-generation engine for about a
+       second, so another tenant's P-256 key generation waits although cores are free.
+     - serious
+     - Each partition gets its own key-generation context, switched between sub-jobs in the
+       scheduler's order, and ECC key generation runs as an ordinary core job.
+     - not yet (key generation is not in this release)
+   * - R2-2
+     - A slot handed to a new owner still holds the old tenant's valid key, and the new owner can
+       sign with it.
+     - serious
+     - An owner change clears the record's valid bit at once, zeroizes and reads back the slots,
+       and installs the new owner only afterwards.
+     - not yet
+   * - R2-3
+     - An entropy failure between the two CRT halves leaves the hand-over entry allocated, or frees
+       it while the first half still runs.
+     - serious
+     - One record per CRT job covers both halves; an early end cancels the pending half, and the
+       completion and the entry release wait until neither half is pending or running.
+     - not yet
+   * - R2-4
+     - After a resume, a partition whose completion writes keep failing can overflow its
+       completion overflow FIFO.
+     - serious
+     - Records in the FIFO count as jobs in flight until the host reads them.
+     - not yet
+   * - R2-5
+     - A zeroization can run while a half still uses the key and writes back its blinding pair,
+       so it reports success on a key that is then rewritten, or raises a false alarm.
+     - serious
+     - Jobs using each record are counted from validation to completion; zeroization, import and
+       owner change block new jobs and start when the count is zero.
+     - not yet
+   * - R2-6
+     - A tenant imports a key with a composite p, then signs; verify-after-sign fails and raises
+       the global alarm, which can stop every partition's dispatch.
+     - serious
+     - Import checks N = p q; alarm causes are recorded per partition, and halt-on-alarm stops only
+       the partition that raised it.
+     - not yet

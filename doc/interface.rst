@@ -1,0 +1,879 @@
+Sarangi-PKA interface specification
+===================================
+
+Sarangi-PKA is a public-key accelerator shared by up to eight tenant partitions. Each partition
+submits 64-byte descriptors through a ring in host memory and receives 16-byte completion records
+through a second ring. The block fetches descriptors, stages their operands on chip, schedules the
+jobs on its exponentiation cores by weighted deficit, and writes results and completion records back
+with its own AXI4 manager. A management processor configures the block through an APB4 port.
+
+This document is the reference for the block's behaviour at its ports and registers. The reference
+model and the top-level tests are written from it. Where it and the RTL disagree, this document
+decides which is fixed.
+
+Build parameters
+----------------
+
+One configuration struct (``srg_pkg::srg_cfg_t``) is given to ``srg_top`` as its parameter ``CFG``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Default
+   * - ``num_cores``
+     - 1 to 4
+     - 4
+   * - ``num_pe`` (processing elements per multiplier)
+     - 2 to 8
+     - 8
+   * - ``num_partitions``
+     - 2 to 8
+     - 8
+   * - ``max_operand_bits``
+     - 2,048 or 4,096
+     - 4,096
+   * - ``num_key_slots``
+     - 512
+     - 512
+   * - ``num_windows`` (AXI windows per partition)
+     - 4
+     - 4
+
+The layout build (``SRG_LAYOUT_CFG``) has one core and two partitions, other fields as the default.
+The ``BUILD`` register reports the parameters, so software can discover them.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk_i``, 96 MHz) and one active-low asynchronous reset (``rst_ni``),
+released synchronously to ``clk_i`` by the integrator. There is no clock crossing inside the block.
+Reset behaviour is given in `Resets`_.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 completer, management
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - byte address
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     -
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - write strobes
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 1
+     -
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     -
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite completer for the partition pages, 15-bit byte address (bits 14:12 select the
+       partition), 32-bit data, ``*prot`` ignored
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 manager, 40-bit address, 64-bit data, 4-bit ID, INCR bursts of up to 16 beats,
+       ``AxSIZE`` 3, ``AxCACHE`` 0b0011, ``AxPROT`` 0b010, no locked or exclusive access
+   * - ``entropy_valid_i``, ``entropy_ready_o``
+     - in, out
+     - 1
+     - entropy intake handshake
+   * - ``entropy_data_i``
+     - in
+     - 64
+     - random word, taken when valid and ready are both high
+   * - ``entropy_health_fail_i``
+     - in
+     - 1
+     - health-test failure of the source, latched while high for one cycle or more
+   * - ``irq_o``
+     - out
+     - ``num_partitions``
+     - one level interrupt per partition
+   * - ``alarm_o``
+     - out
+     - 1
+     - sticky alarm, high while any alarm cause is set
+
+Host memory formats
+-------------------
+
+Host memory holds the two rings of every partition, the operand buffers and the result buffers. All
+of it is reached through the AXI4 manager and must lie inside the partition's windows
+(`Windows`_).
+
+Big numbers are arrays of little-endian 64-bit words, least significant word first. An operand of
+``b`` bits occupies ``ceil(b / 64)`` words. Bits above ``b`` in the last word must be zero for
+moduli and keys. Operand and result addresses must be 8-byte aligned.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is eight 64-bit words (64 bytes). Its ring entry address is the ring base plus 64 times
+the entry index. Fields marked reserved must be zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 16 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - ``opcode``
+     - operation (`Opcodes`_)
+   * - 0
+     - 15:8
+     - ``flags``
+     - bit 8 ``PUBLIC``, bits 15:9 reserved
+   * - 0
+     - 23:16
+     - ``curve``
+     - curve of an ECC operation, zero for RSA
+   * - 0
+     - 31:24
+     - reserved
+     -
+   * - 0
+     - 47:32
+     - ``size_bits``
+     - operand size in bits (modulus size for RSA)
+   * - 0
+     - 56:48
+     - ``key_slot``
+     - first slot of the key record, 0 to 511
+   * - 0
+     - 63:57
+     - reserved
+     -
+   * - 1
+     - 31:0
+     - ``tag``
+     - returned unchanged in the completion record
+   * - 1
+     - 47:32
+     - ``exp_bits``
+     - exponent length in bits (``RSA_MODEXP`` only, otherwise zero)
+   * - 1
+     - 63:48
+     - reserved
+     -
+   * - 2, 3, 4
+     - 39:0
+     - ``src0``, ``src1``, ``src2``
+     - operand addresses, bits 63:40 reserved; zero where the operation has no such operand
+   * - 5, 6
+     - 39:0
+     - ``dst0``, ``dst1``
+     - result addresses, bits 63:40 reserved; zero where unused
+   * - 7
+     - 63:0
+     - reserved
+     -
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+A completion record is two 64-bit words (16 bytes), written with one burst at the completion ring's
+tail entry (ring base plus 16 times the index).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 16 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:0
+     - ``tag``
+     - the descriptor's tag
+   * - 0
+     - 39:32
+     - ``status``
+     - `Status codes`_
+   * - 0
+     - 47:40
+     - ``opcode``
+     - the descriptor's opcode byte
+   * - 0
+     - 55:48
+     - ``result``
+     - result code: 1 for a probable prime (``RSA_MR_ROUND``) or a valid signature
+       (``ECDSA_VERIFY``), otherwise 0
+   * - 0
+     - 63:56
+     - reserved, zero
+     -
+   * - 1
+     - 47:0
+     - ``charged``
+     - core-cycles charged to the partition for this job (`Charging`_)
+   * - 1
+     - 63:48
+     - reserved, zero
+     -
+
+Opcodes
+~~~~~~~
+
+Sizes: ``n`` is ``size_bits``. An RSA size must be a multiple of 64 from 512 to
+``max_operand_bits``. A result buffer receives exactly the words listed, and nothing is written to
+it unless the status is ``OK``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Name
+     - Operands and result
+   * - 0x01
+     - ``RSA_MODEXP``
+     - ``src0`` base (``n`` bits, any value below 2^n), ``src1`` exponent (``exp_bits``, 2 to
+       ``n``), ``src2`` odd modulus (``n`` bits, top bit not required). ``dst0`` receives
+       base^exponent mod modulus (``n`` bits). Requires ``PUBLIC``.
+   * - 0x02
+     - ``RSA_MR_ROUND``
+     - ``src0`` odd candidate ``w`` (``n`` bits, w > 3), ``src1`` witness ``a`` with
+       1 < a < w - 1. One Miller-Rabin round. No result buffer; the result code is 1 when the round
+       passes. With ``PUBLIC`` the round may stop as soon as the outcome is known.
+   * - 0x03
+     - ``RSA_CRT_SIGN``
+     - ``key_slot`` an RSA record of size ``n``, ``src0`` message ``x`` (``n`` bits). ``dst0``
+       receives x^d mod N, computed by CRT with exponent and message blinding and checked by
+       verify-after-sign. A message at or above N completes with ``OUT_OF_RANGE``.
+   * - 0x04
+     - ``RSA_IMPORT``
+     - ``key_slot`` first slot of the record to write, ``src0`` the key blob: p, q, dp, dq, qinv
+       (``n/2`` bits each), d, N (``n`` bits each), e (one word), back to back. The record is
+       prepared on a core (`RSA key record`_).
+   * - 0x05
+     - ``RSA_KEYGEN``
+     - not in this release: completes with ``UNSUPPORTED``
+   * - 0x10
+     - ``ECDSA_SIGN``
+     - not in this release: completes with ``UNSUPPORTED``
+   * - 0x11
+     - ``ECDSA_VERIFY``
+     - not in this release: completes with ``UNSUPPORTED``
+   * - 0x12
+     - ``ECDH``
+     - not in this release: completes with ``UNSUPPORTED``
+   * - 0x13
+     - ``X25519``
+     - not in this release: completes with ``UNSUPPORTED``
+   * - 0x14
+     - ``ECC_KEYGEN``
+     - not in this release: completes with ``UNSUPPORTED``
+   * - 0x15
+     - ``ECC_IMPORT``
+     - not in this release: completes with ``UNSUPPORTED``
+   * - 0x20
+     - ``KEY_ZEROIZE``
+     - ``key_slot`` first slot of a record owned by the partition. Every slot of the record is
+       written to zero and read back, and the record's valid bit is cleared. No core is used.
+
+Any other opcode completes with ``BAD_OPCODE``.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 10 64
+
+   * - Code
+     - Name
+     - Pauses
+     - Cause
+   * - 0x00
+     - ``OK``
+     - no
+     - success
+   * - 0x01
+     - ``UNSUPPORTED``
+     - no
+     - opcode of the first release that this build does not implement
+   * - 0x02
+     - ``BAD_OPCODE``
+     - yes
+     - unknown opcode
+   * - 0x03
+     - ``BAD_FIELD``
+     - yes
+     - a reserved bit is set, an address is unaligned, or ``PUBLIC`` is missing where required
+   * - 0x04
+     - ``BAD_SIZE``
+     - yes
+     - ``size_bits`` or ``exp_bits`` outside its range, or a key of another size
+   * - 0x05
+     - ``KEY_SLOT``
+     - yes
+     - key slot beyond the store, a slot of the record not owned by the partition, no valid record
+       of the right type, or the record is being zeroized or reassigned
+   * - 0x06
+     - ``WINDOW``
+     - yes
+     - a burst of the job would leave the partition's windows
+   * - 0x07
+     - ``READ_ERROR``
+     - yes
+     - SLVERR or DECERR on a descriptor or operand read
+   * - 0x08
+     - ``WRITE_ERROR``
+     - yes
+     - SLVERR or DECERR on a result write
+   * - 0x09
+     - ``OUT_OF_RANGE``
+     - no
+     - the message is at or above N
+   * - 0x0A
+     - ``ENTROPY``
+     - no
+     - the job needs entropy and the health latch is set
+   * - 0x0B
+     - ``KEY_INVALID``
+     - no
+     - an imported key failed validation
+   * - 0x0C
+     - ``VERIFY_FAIL``
+     - no
+     - verify-after-sign failed on a valid input; the result is withheld and the alarm is raised
+   * - 0x0D
+     - ``POINT_INVALID``
+     - no
+     - reserved for ECC input points
+   * - 0x0E
+     - ``FAULT``
+     - no
+     - reserved for ECC output point checks
+
+A descriptor whose opcode is unknown is checked for nothing else. Otherwise the checks run in the
+order of the table and the first failing one gives the status. A job that fails a descriptor check
+(codes 0x02 to 0x06) is accepted, uses no core, and is charged zero.
+
+Rings
+-----
+
+Each partition has one submission ring and one completion ring in host memory. Sizes are powers of
+two from 2 to 4,096 entries, set as log2 in ``SQ_SIZE`` and ``CQ_SIZE``. The submission ring base
+must be 64-byte aligned and the completion ring base 16-byte aligned. Ring registers may be changed
+only while the ring is disabled (``CTRL.ENABLE`` = 0); writes to them while enabled are ignored.
+
+Indices run from 0 to size - 1 and wrap. The host owns ``SQ_TAIL`` and ``CQ_HEAD``, the block owns
+``SQ_HEAD`` and ``CQ_TAIL``. The submission ring is empty when head equals tail, so it holds at most
+size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``CQ_HEAD``.
+
+- The host writes descriptors, then writes the new tail to ``SQ_TAIL`` (the doorbell).
+- The block fetches descriptors in ring order. ``SQ_HEAD`` advances when a descriptor has been read
+  and validated, so the host may reuse entries behind it. Its operands may still be read later.
+- Jobs of one partition may complete out of order. Each completion record is written at
+  ``CQ_TAIL``, then ``CQ_TAIL`` advances, then the completion interrupt status bit is set. A record
+  is written only after every result write of its job has its write response.
+- The block fetches a descriptor only when the partition has fewer jobs in flight than its quota,
+  the staging region has room for the job's operands, and the completion ring has room for a record
+  for every job in flight plus this one. A completion therefore never waits for ring space.
+- A partition's jobs in flight are those fetched and not yet completed, plus the records waiting in
+  its completion overflow FIFO (`Errors`_).
+
+Windows
+-------
+
+Each partition has four AXI windows set by management. A window has a 40-bit base, a 40-bit
+inclusive limit, a read permission and a write permission. A window with base above limit is empty.
+A burst is allowed when every byte it touches lies in one window of the burst's partition that has
+the matching permission. A burst that is not allowed is never issued: its job completes with
+``WINDOW`` and the ring pauses. Descriptor reads, operand reads, result writes and completion record
+writes are all checked. A completion record write that is not allowed is handled like a failed
+completion write.
+
+Every beat the manager issues therefore lies in a window of the partition that owns it.
+
+Key store and key records
+-------------------------
+
+The key store has 512 slots of 512 bits. A key record occupies consecutive slots owned by one
+partition, starting with a header slot. There is no path to read key words from the host.
+
+Slot ownership is set by management through the ``KEY_OWNER`` registers. A slot has an owner
+partition and an assigned bit. A key record is usable when every slot of it is assigned to the
+requesting partition and its header marks it valid. Every access by a core carries the job's
+partition and is refused (zero data, error) when the slot's owner differs. A refused core access
+raises the alarm (cause ``OWNERSHIP``), because the validator has already checked the record.
+
+When management changes the owner of an assigned slot or unassigns it, the slot's key becomes
+unusable at once: the valid bit of every record touching the slot is cleared, new jobs naming the
+record complete with ``KEY_SLOT``, and after the jobs already using the record have completed, the
+slot is zeroized and read back. Only then does the new owner take effect and ``BUSY`` clear.
+
+RSA key record
+~~~~~~~~~~~~~~
+
+For a modulus of ``n`` bits, let ``H`` = ceil(n / 1024) slots (a half-size field) and
+``F`` = n / 512 rounded up (a full-size field). Fields start on slot boundaries, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Slots
+     - Content
+   * - header
+     - 1
+     - word 0: bits 7:0 type (1 = RSA), bits 23:8 ``n``, bits 63:32 ``e``; word 1: record
+       length in slots; other words zero
+   * - p, q
+     - H each
+     - the primes, each exactly ``n/2`` bits
+   * - dp, dq, qinv
+     - H each
+     - CRT exponents and coefficient
+   * - d
+     - F
+     - private exponent
+   * - N
+     - F
+     - modulus, exactly ``n`` bits
+   * - R^2 mod p, R^2 mod q
+     - H each
+     - Montgomery constants, R = 2^(n/2)
+   * - p pair, q pair
+     - 2 H each
+     - blinding pairs (r^e, r^-1) in Montgomery form, updated by every signature
+
+The record is 1 + 11 H + 2 F slots: 14 at 512 bits, 16 at 1,024, 31 at 2,048 and 61 at 4,096.
+
+Import validation: p and q are both exactly ``n/2`` bits, N is exactly ``n`` bits and equals p q, e
+is odd with 3 <= e < 2^32. A key that fails completes with ``KEY_INVALID``, leaves no valid record,
+and raises no alarm. The blinding pairs use r from entropy and r^-1 by Fermat inversion.
+
+Zeroization
+~~~~~~~~~~~
+
+``KEY_ZEROIZE`` and an owner change zeroize a record. New jobs naming the record complete with
+``KEY_SLOT`` from the moment the request is accepted. The zeroization starts when every job that
+was already using the record has completed, writes zero to every word of every slot, and reads every
+word back. A nonzero read raises the alarm (cause ``ZEROIZE``) and completes the job with
+``FAULT``.
+
+Scheduling
+----------
+
+Jobs whose operands are on chip are dispatched to free cores by a weighted deficit scheduler over
+partitions. A core is free when it is idle, has a free output slot, and the entropy unit holds the
+job's entropy words for it. Dispatch happens only on phase 0 of the five-cycle key-store frame, so a
+job's duration never depends on when it was dispatched.
+
+Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` times
+``BASE_QUANTUM``. At each dispatch opportunity the scheduler serves, in this order:
+
+#. a partition that has just become backlogged after being idle, if its deficit is not negative;
+#. a pending second half of an RSA-CRT job, whatever its partition's deficit;
+#. round robin from the partition after the last one served, the first backlogged partition with a
+   non-negative deficit.
+
+When no backlogged partition has a non-negative deficit, every partition, idle or not, gets its
+quantum added in one step, and the deficit is capped at one quantum. An idle partition therefore
+banks no credit, while a debt left by its last job is repaid at its weighted rate. A partition whose
+alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other partitions are not
+affected.
+
+An RSA-CRT job runs as two halves on two different cores (on the same core in a one-core build). A
+first half is dispatched only when a CRT hand-over entry is free, and its second half is served with
+the priority above. If either half ends early, the other is cancelled if it has not started, and the
+job completes once, when neither half is pending or running. Two halves that use the same key and
+prime never run at the same time, because each updates the prime's blinding pair.
+
+Charging
+~~~~~~~~
+
+Each job is charged at dispatch with its cost. The cost of a private operation (``RSA_CRT_SIGN``
+halves, ``RSA_IMPORT``) is exact. Public operations (``RSA_MODEXP``, ``RSA_MR_ROUND``) are charged an
+upper bound, and the unused part is refunded when they complete. A job that ends early (message out
+of range, partition reset) is refunded likewise. The ``charged`` field of the completion record is
+the number of cycles the job held cores, which for RSA-CRT is the sum of both halves. Every cycle a
+core holds a job, from its dispatch cycle to the cycle it reports the end of its scrub, is charged
+to exactly one job.
+
+The cost functions are given in `Cost functions`_.
+
+Cost functions
+~~~~~~~~~~~~~~
+
+Let ``m`` be the operand length in 32-bit words (``n / 32``, or ``n / 64`` for a CRT half) and ``P``
+the number of processing elements. A Montgomery product takes T(m) cycles from its start to the
+selection of its result:
+
+.. code-block:: text
+
+   passes  = ceil(m / P)
+   P_last  = m - (passes - 1) * P
+   T(m)    = 4 + (passes - 1) * max(m + 1, 3 P) + (P_last - 1) * 3 + (m + 1) + 2
+
+The per-operation costs are built from T(m), the ALU and transfer cycles and the scrub, and are
+listed in the cost table of the core (``doc/cost.rst``), which is part of this specification.
+
+Errors
+------
+
+Errors of one partition fail only the job concerned and pause only that partition's ring. Other
+partitions keep fetching, computing and completing throughout.
+
+- A malformed descriptor, a window violation, a read error on a descriptor or operand, or a write
+  error on a result completes the job with the status of the table and pauses the ring.
+- While paused the partition fetches nothing. Jobs already fetched run to completion and write their
+  records. ``STATUS.PAUSED`` is set with the status code that caused the first pause.
+- Writing 1 to ``RESUME`` while paused clears the pause; fetching restarts at ``SQ_HEAD``. Writing
+  ``RESUME`` while not paused has no effect. Doorbells written while paused are kept.
+- When a completion record write fails (error response or window), the record goes to the
+  partition's completion overflow FIFO, the ring pauses, and every later record of the partition
+  also goes to the FIFO until the host has emptied it and resumed. The FIFO is eight entries deep.
+  Its records count as jobs in flight until they are read, so it never overflows and every
+  accepted descriptor yields exactly one record.
+- A read error response on one beat of a multi-beat read fails the job once. Beats of a failed
+  read are discarded.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - doorbell while a descriptor fetch is in flight
+     - the new tail is used for the next fetch decision; the fetch in flight is unaffected
+   * - ``RESUME`` in the cycle a new pause is raised
+     - the pause wins and the ring stays paused
+   * - ``RESUME`` while not paused
+     - no effect
+   * - page write to a ring register while the ring is enabled
+     - ignored, reads return the old value
+   * - owner change of a slot while a job uses its record
+     - the record is unusable for new jobs at once; the running jobs finish with the old key;
+       zeroization starts after they complete
+   * - two owner writes to one slot while the first zeroization runs
+     - the last written owner takes effect when zeroization has finished
+   * - ``KEY_ZEROIZE`` of a record in use
+     - new jobs on it fail with ``KEY_SLOT``; the zeroization waits for the running ones
+   * - partition reset while a burst of the partition is in flight
+     - the burst completes on the bus; read data is discarded, remaining write beats go out with
+       ``WSTRB`` zero; no completion record is written for the partition's jobs
+   * - partition reset while its CRT halves run on two cores
+     - both halves stop at their next product boundary, both cores scrub, the hand-over entry is
+       freed, and no completion is written
+   * - APB access and page access in the same cycle
+     - independent; their order is free
+   * - two partitions' doorbells in the same cycle
+     - both are served; the fetch order between them is round robin
+   * - health failure while a job that holds its entropy words runs
+     - the job runs to completion; only jobs not yet dispatched see ``ENTROPY``
+   * - alarm clear in the cycle a new cause arrives
+     - the new cause stays set
+
+Resets
+------
+
+Global reset
+~~~~~~~~~~~~
+
+While ``rst_ni`` is low every port is idle: ``apb_pready_o`` is low, every AXI4-Lite and AXI4 valid
+and ready output is low, ``entropy_ready_o`` is low, interrupts and the alarm are low. Every
+register, table, queue and RAM control takes its reset value. RAM contents are not cleared by reset
+and are never read before being written by a job. The first cycle after ``rst_ni`` rises, every port
+may accept a transfer. The windows are empty, every key slot is unassigned and invalid, every weight
+and quota is 1, and every ring is disabled.
+
+Partition reset
+~~~~~~~~~~~~~~~
+
+Management writes 1 to the partition's bit of ``PART_RESET``. From that cycle:
+
+- the partition fetches nothing more, its staged jobs and pending CRT halves are dropped;
+- its running jobs stop at their next Montgomery product boundary, their cores scrub and become
+  free, its CRT hand-over entries and blinding locks are released;
+- AXI transactions already issued complete on the bus; read data is discarded and the remaining
+  beats of write bursts go out with ``WSTRB`` zero; an output slot stays allocated until every
+  burst that reads it has its write response;
+- no completion record is written for any of its jobs;
+- its page answers every access with SLVERR.
+
+When all of this has drained, the page returns to its reset values (rings disabled, indices zero,
+pause and interrupt state clear, overflow FIFO empty), the partition's bit in ``PART_RESET_DONE``
+is set and the page accepts accesses again. Windows, weight, quota and key ownership belong to
+management and are kept. Other partitions are not disturbed at any time.
+
+Alarm
+-----
+
+The alarm is sticky. Its causes are recorded globally in ``ALARM_CAUSE`` and per partition in
+``ALARM_PART``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0 ``VERIFY``
+     - verify-after-sign failed on a valid input
+   * - 1 ``POINT``
+     - an output point of a secret-key operation is off its curve (ECC, later release)
+   * - 2 ``ZEROIZE``
+     - a zeroization read-back found a nonzero word
+   * - 3 ``OWNERSHIP``
+     - a core access to the key store was refused
+
+The failing job completes with an error and its result is never released. ``alarm_o`` is high while
+any cause bit is set. Writing 1 to a bit of ``ALARM_CLEAR`` clears that cause everywhere. With
+``CTRL.HALT_ON_ALARM`` set, a partition with a recorded cause is not dispatched until the cause is
+cleared.
+
+Entropy
+-------
+
+The entropy input takes a 64-bit word when ``entropy_valid_i`` and ``entropy_ready_o`` are both
+high. Words are handed to per-core buffers and become a job's own at dispatch. A job uses the
+following words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - 64-bit words
+   * - ``RSA_CRT_SIGN`` (each half)
+     - 1 (the exponent blinding factor)
+   * - ``RSA_IMPORT``
+     - 2 (the blinding factors r for p and for q)
+   * - other RSA operations
+     - 0
+
+``entropy_health_fail_i`` high in any cycle sets the health latch (``ENTROPY_STATUS.FAIL``). While it
+is set, intake stops, every word not yet given to a job is discarded, and jobs that need entropy
+complete with ``ENTROPY`` instead of being dispatched. Writing 1 to ``ENTROPY_CLEAR`` clears the
+latch.
+
+Registers
+---------
+
+APB management registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+All registers are 32 bits. Reserved bits read as zero and are ignored on write. An access to an
+address not listed completes with PSLVERR and no effect. PREADY is high in the access phase of every
+transfer, so each transfer takes two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5352_4701
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 3:0 ``num_cores``, 7:4 ``num_pe``, 11:8 ``num_partitions``, 15:12
+       ``max_operand_bits / 1024``
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0 ``HALT_ON_ALARM``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0 alarm, 1 entropy health latch, 15:8 partitions in reset
+   * - 0x010
+     - ``ALARM_CAUSE``
+     - RO
+     - cause bits of `Alarm`_
+   * - 0x014
+     - ``ALARM_CLEAR``
+     - W1C
+     - cause bits
+   * - 0x018
+     - ``ENTROPY_STATUS``
+     - RO
+     - 0 ``FAIL``
+   * - 0x01C
+     - ``ENTROPY_CLEAR``
+     - W1C
+     - 0 clears the health latch
+   * - 0x020
+     - ``PART_RESET``
+     - W1S
+     - bit p starts the reset of partition p; reads as the partitions in reset
+   * - 0x024
+     - ``PART_RESET_DONE``
+     - RW1C
+     - bit p set when partition p's reset has completed
+   * - 0x028
+     - ``BASE_QUANTUM``
+     - RW
+     - 23:0 base quantum in core-cycles, reset value 4,096
+   * - 0x02C
+     - ``ALARM_PART``
+     - RO
+     - bits 4p+3:4p the cause bits recorded for partition p
+   * - 0x040 + 4p
+     - ``WEIGHT[p]``
+     - RW
+     - 7:0 weight, 1 to 255 (0 is taken as 1), reset value 1
+   * - 0x060 + 4p
+     - ``QUOTA[p]``
+     - RW
+     - 3:0 jobs in flight, 1 to 8 (0 is taken as 1, above 8 as 8), reset value 1
+   * - 0x100 + 64p + 16w
+     - ``WIN_BASE_LO[p][w]``
+     - RW
+     - window base bits 31:0
+   * - +0x4
+     - ``WIN_BASE_HI[p][w]``
+     - RW
+     - 7:0 window base bits 39:32
+   * - +0x8
+     - ``WIN_LIMIT_LO[p][w]``
+     - RW
+     - inclusive limit bits 31:0
+   * - +0xC
+     - ``WIN_LIMIT_HI[p][w]``
+     - RW
+     - 7:0 limit bits 39:32, 16 read permission, 17 write permission
+   * - 0x800 + 4s
+     - ``KEY_OWNER[s]``
+     - RW
+     - 2:0 owner, 7 assigned, 8 record valid (RO), 31 busy (RO)
+
+Partition page
+~~~~~~~~~~~~~~
+
+Each partition's page is 4 KiB at byte offset 4,096 p of the AXI4-Lite port. Reserved bits read as
+zero. An access to an address not listed, or to a partition beyond ``num_partitions``, or to a page
+whose partition is in reset, completes with SLVERR and no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``SQ_BASE_LO``
+     - RW
+     - submission ring base bits 31:0 (bits 5:0 ignored)
+   * - 0x004
+     - ``SQ_BASE_HI``
+     - RW
+     - 7:0 base bits 39:32
+   * - 0x008
+     - ``SQ_SIZE``
+     - RW
+     - 3:0 log2 of the entries, 1 to 12
+   * - 0x00C
+     - ``SQ_TAIL``
+     - RW
+     - 11:0 tail index, the doorbell
+   * - 0x010
+     - ``SQ_HEAD``
+     - RO
+     - 11:0 head index
+   * - 0x018
+     - ``CQ_BASE_LO``
+     - RW
+     - completion ring base bits 31:0 (bits 3:0 ignored)
+   * - 0x01C
+     - ``CQ_BASE_HI``
+     - RW
+     - 7:0 base bits 39:32
+   * - 0x020
+     - ``CQ_SIZE``
+     - RW
+     - 3:0 log2 of the entries, 1 to 12
+   * - 0x024
+     - ``CQ_HEAD``
+     - RW
+     - 11:0 head index, written by the host after consuming records
+   * - 0x028
+     - ``CQ_TAIL``
+     - RO
+     - 11:0 tail index
+   * - 0x02C
+     - ``CTRL``
+     - RW
+     - 0 ``ENABLE``
+   * - 0x030
+     - ``STATUS``
+     - RO
+     - 0 ``PAUSED``, 15:8 status code of the pause, 19:16 jobs in flight
+   * - 0x034
+     - ``RESUME``
+     - WO
+     - writing 1 to bit 0 resumes a paused ring
+   * - 0x040
+     - ``IRQ_ENABLE``
+     - RW
+     - 0 completion, 1 pause, 2 overflow
+   * - 0x044
+     - ``IRQ_STATUS``
+     - RO
+     - same bits, set by the events
+   * - 0x048
+     - ``IRQ_CLEAR``
+     - W1C
+     - same bits
+   * - 0x050
+     - ``OVF_COUNT``
+     - RO
+     - 3:0 records in the overflow FIFO
+   * - 0x054 to 0x060
+     - ``OVF_DATA0`` to ``OVF_DATA3``
+     - RO
+     - the oldest overflow record as four 32-bit words, least significant first; reading
+       ``OVF_DATA3`` removes it. Reading an empty FIFO returns zero.
+
+``irq_o[p]`` is high while ``IRQ_STATUS & IRQ_ENABLE`` of partition p is nonzero.

@@ -1,0 +1,364 @@
+// Build configuration, host-visible formats and the types passed between units.
+package srg_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned num_cores;         // 1 to 4
+    int unsigned num_pe;            // 2 to 8
+    int unsigned num_partitions;    // 2 to 8
+    int unsigned max_operand_bits;  // 2048 or 4096
+    int unsigned num_key_slots;     // 512
+    int unsigned num_windows;       // AXI windows per partition
+  } srg_cfg_t;
+
+  localparam srg_cfg_t SRG_DEFAULT_CFG = '{
+    num_cores:        4,
+    num_pe:           8,
+    num_partitions:   8,
+    max_operand_bits: 4096,
+    num_key_slots:    512,
+    num_windows:      4
+  };
+
+  // one core and two partitions, same RAM sizes as the default
+  localparam srg_cfg_t SRG_LAYOUT_CFG = '{
+    num_cores:        1,
+    num_pe:           8,
+    num_partitions:   2,
+    max_operand_bits: 4096,
+    num_key_slots:    512,
+    num_windows:      4
+  };
+
+  // NAMED WIDTHS
+  // Fields sized for the largest build, so struct types do not follow the configuration.
+  localparam int unsigned MAX_CORES = 4;
+  localparam int unsigned MAX_PE = 8;
+  localparam int unsigned MAX_PARTITIONS = 8;
+  localparam int unsigned MAX_BITS = 4096;
+  localparam int unsigned DIGIT_W = 32;
+  localparam int unsigned HOST_WORD_W = 64;
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned PAGE_ADDR_W = 15;  // eight 4 KiB pages
+  localparam int unsigned CORE_ID_W = 2;
+  localparam int unsigned PART_ID_W = 3;
+  localparam int unsigned SLOT_ID_W = 9;
+  localparam int unsigned SLOT_WORDS = 8;  // 64-bit words per key slot
+  localparam int unsigned SLOT_WORD_W = 3;
+  localparam int unsigned TAG_W = 32;
+  localparam int unsigned COST_W = 48;
+  localparam int unsigned SIZE_W = 16;  // operand size in bits
+  localparam int unsigned QUOTA_W = 4;  // 1 to 8 jobs in flight
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned FRAME_LEN = 5;
+  localparam int unsigned FRAME_W = 3;
+  localparam int unsigned STAGE_WORDS = 192;  // 64-bit words of staging per partition
+  localparam int unsigned STAGE_ADDR_W = 8;
+  localparam int unsigned ENTROPY_WORDS = 16;  // 64-bit words a job can take at dispatch
+  localparam int unsigned ENTROPY_CNT_W = 5;
+
+  typedef logic [CORE_ID_W-1:0] core_id_t;
+  typedef logic [PART_ID_W-1:0] part_id_t;
+  typedef logic [SLOT_ID_W-1:0] slot_id_t;
+  typedef logic [AXI_ADDR_W-1:0] axi_addr_t;
+  typedef logic [HOST_WORD_W-1:0] host_word_t;
+  typedef logic [DIGIT_W-1:0] digit_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [COST_W-1:0] cost_t;
+  typedef logic [SIZE_W-1:0] size_bits_t;
+  typedef logic [FRAME_W-1:0] frame_phase_t;
+  typedef logic [STAGE_ADDR_W-1:0] stage_addr_t;
+
+  // DERIVED SIZES
+  function automatic int unsigned max_words(srg_cfg_t cfg);
+    return cfg.max_operand_bits / DIGIT_W;
+  endfunction
+
+  function automatic int unsigned max_host_words(srg_cfg_t cfg);
+    return cfg.max_operand_bits / HOST_WORD_W;
+  endfunction
+
+  function automatic int unsigned clog2_min1(int unsigned value);
+    return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+  // OPCODES
+  typedef enum logic [7:0] {
+    OP_RSA_MODEXP    = 8'h01,
+    OP_RSA_MR_ROUND  = 8'h02,
+    OP_RSA_CRT_SIGN  = 8'h03,
+    OP_RSA_IMPORT    = 8'h04,
+    OP_RSA_KEYGEN    = 8'h05,
+    OP_ECDSA_SIGN    = 8'h10,
+    OP_ECDSA_VERIFY  = 8'h11,
+    OP_ECDH          = 8'h12,
+    OP_X25519        = 8'h13,
+    OP_ECC_KEYGEN    = 8'h14,
+    OP_ECC_IMPORT    = 8'h15,
+    OP_KEY_ZEROIZE   = 8'h20
+  } opcode_e;
+
+  typedef enum logic [7:0] {
+    CURVE_NONE   = 8'h00,
+    CURVE_P256   = 8'h01,
+    CURVE_P384   = 8'h02,
+    CURVE_P521   = 8'h03,
+    CURVE_X25519 = 8'h04
+  } curve_e;
+
+  localparam int unsigned FLAG_PUBLIC = 0;
+
+  // STATUS CODES
+  typedef enum logic [7:0] {
+    ST_OK            = 8'h00,
+    ST_UNSUPPORTED   = 8'h01,
+    ST_BAD_OPCODE    = 8'h02,
+    ST_BAD_FIELD     = 8'h03,
+    ST_BAD_SIZE      = 8'h04,
+    ST_KEY_SLOT      = 8'h05,
+    ST_WINDOW        = 8'h06,
+    ST_READ_ERROR    = 8'h07,
+    ST_WRITE_ERROR   = 8'h08,
+    ST_OUT_OF_RANGE  = 8'h09,
+    ST_ENTROPY       = 8'h0A,
+    ST_KEY_INVALID   = 8'h0B,
+    ST_VERIFY_FAIL   = 8'h0C,
+    ST_POINT_INVALID = 8'h0D,
+    ST_FAULT         = 8'h0E
+  } status_e;
+
+  // a status that pauses the partition's submission ring
+  function automatic logic status_pauses(status_e status);
+    case (status)
+      ST_BAD_OPCODE, ST_BAD_FIELD, ST_BAD_SIZE, ST_KEY_SLOT, ST_WINDOW, ST_READ_ERROR,
+      ST_WRITE_ERROR:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // HOST MEMORY FORMATS
+  // Descriptor: eight little-endian 64-bit words. Completion: two.
+  localparam int unsigned DESC_WORDS = 8;
+  localparam int unsigned CPL_WORDS = 2;
+
+  typedef struct packed {
+    logic [63:0] reserved7;
+    logic [23:0] dst1_pad;
+    axi_addr_t   dst1;
+    logic [23:0] dst0_pad;
+    axi_addr_t   dst0;
+    logic [23:0] src2_pad;
+    axi_addr_t   src2;
+    logic [23:0] src1_pad;
+    axi_addr_t   src1;
+    logic [23:0] src0_pad;
+    axi_addr_t   src0;
+    logic [15:0] reserved1;
+    size_bits_t  exp_bits;
+    tag_t        tag;
+    logic [6:0]  reserved0b;
+    slot_id_t    key_slot;
+    size_bits_t  size_bits;
+    logic [7:0]  reserved0a;
+    curve_e      curve;
+    logic [7:0]  flags;
+    opcode_e     opcode;
+  } desc_t;  // bit 0 is bit 0 of word 0
+
+  typedef struct packed {
+    logic [15:0] reserved1;
+    cost_t       charged;
+    logic [7:0]  reserved0;
+    logic [7:0]  result;
+    opcode_e     opcode;
+    status_e     status;
+    tag_t        tag;
+  } cpl_t;
+
+  // JOB RECORDS
+  // A validated job as the queue manager hands it to the scheduler.
+  typedef enum logic [1:0] {
+    HALF_NONE   = 2'd0,
+    HALF_FIRST  = 2'd1,
+    HALF_SECOND = 2'd2
+  } crt_half_e;
+
+  typedef struct packed {
+    part_id_t             part;
+    logic [3:0]           job_id;       // index in the partition job table
+    opcode_e              opcode;
+    logic                 is_public;
+    curve_e               curve;
+    size_bits_t           size_bits;
+    size_bits_t           exp_bits;
+    slot_id_t             key_slot;
+    stage_addr_t          stage_base;   // first staging word of the job's inputs
+    cost_t                cost;         // exact cost, or upper bound for public jobs
+    logic [ENTROPY_CNT_W-1:0] entropy_words;
+  } job_t;
+
+  // What the scheduler sends to a core at dispatch.
+  typedef struct packed {
+    job_t                 job;
+    crt_half_e            half;
+    logic [CORE_ID_W-1:0] handover;     // CRT hand-over entry
+  } dispatch_t;
+
+  // What a core reports when its job has ended and its RAMs are scrubbed.
+  typedef struct packed {
+    part_id_t             part;
+    logic [3:0]           job_id;
+    crt_half_e            half;
+    status_e              status;
+    logic [7:0]           result;       // result code (probable prime, valid signature)
+    cost_t                used;         // core-busy cycles, scrub included
+    logic                 aborted;      // partition reset, no completion
+  } core_done_t;
+
+  // SHARED PORTS
+  // Key store and staging are reached over the five-cycle frame. Phase c belongs to core c,
+  // phase 4 to key generation, import and zeroization.
+  localparam frame_phase_t FRAME_SHARED_PHASE = 3'd4;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    part_id_t               part;
+    slot_id_t               slot;
+    logic [SLOT_WORD_W-1:0] word;
+    host_word_t             wdata;
+  } key_req_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       error;  // owner mismatch or slot not assigned; data reads as zero
+    host_word_t rdata;
+  } key_rsp_t;
+
+  typedef struct packed {
+    logic        valid;
+    part_id_t    part;
+    stage_addr_t addr;
+  } stage_req_t;
+
+  typedef struct packed {
+    logic       valid;
+    host_word_t rdata;
+  } stage_rsp_t;
+
+  // Result words leaving a core's output slot towards the queue manager.
+  typedef struct packed {
+    logic             valid;
+    logic [6:0]       addr;  // 64-bit word within the slot
+  } out_req_t;
+
+  // HOST PATH
+  localparam int unsigned RING_IDX_W = 12;  // rings of 2 to 4096 entries
+  localparam int unsigned JOB_ID_W = 4;
+
+  typedef logic [RING_IDX_W-1:0] ring_idx_t;
+
+  // One AXI window of a partition, from the APB tables.
+  typedef struct packed {
+    axi_addr_t base;
+    axi_addr_t limit;  // last byte inside the window
+    logic      read;
+    logic      write;
+  } window_t;
+
+  // Ring registers of a partition page, from srg_regs to srg_qmgr.
+  typedef struct packed {
+    logic       enable;
+    axi_addr_t  sq_base;
+    logic [3:0] sq_log2;  // entries = 2^sq_log2
+    ring_idx_t  sq_tail;
+    axi_addr_t  cq_base;
+    logic [3:0] cq_log2;
+    ring_idx_t  cq_head;
+  } ring_cfg_t;
+
+  // Ring state kept by srg_qmgr and shown in the page.
+  typedef struct packed {
+    ring_idx_t sq_head;
+    ring_idx_t cq_tail;
+    logic      paused;
+    status_e   pause_code;
+  } ring_state_t;
+
+  // Page events from srg_qmgr, one cycle each.
+  typedef struct packed {
+    logic completion;  // a completion record reached the ring
+    logic pause;       // the ring paused
+    logic overflow;    // a record went to the overflow FIFO
+  } ring_event_t;
+
+  // A completion that could not be written to the ring.
+  typedef struct packed {
+    part_id_t part;
+    cpl_t     record;
+  } ovf_push_t;
+
+  // A result waiting in an output slot, from srg_guard to srg_qmgr.
+  typedef struct packed {
+    part_id_t             part;
+    logic [JOB_ID_W-1:0]  job_id;
+    core_id_t             core;
+    logic                 has_data; // result words wait in the output slot
+    logic                 slot;     // output slot of the core
+    status_e              status;
+    logic [7:0]           result;
+    cost_t                charged;  // cycles used by every half of the job
+  } result_t;
+
+  // Per-partition management settings, from srg_regs.
+  typedef struct packed {
+    logic [WEIGHT_W-1:0] weight;
+    logic [QUOTA_W-1:0]  quota;
+  } part_cfg_t;
+
+  // APB REGISTER MAP (byte offsets)
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_ALARM_CAUSE = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_ALARM_CLEAR = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_ENTROPY_STATUS = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_ENTROPY_CLEAR = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_RESET = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_RESET_DONE = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_BASE_QUANTUM = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_ALARM_PART = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_WEIGHT_BASE = 12'h040;  // + 4 * partition
+  localparam logic [APB_ADDR_W-1:0] REG_QUOTA_BASE = 12'h060;  // + 4 * partition
+  localparam logic [APB_ADDR_W-1:0] REG_WINDOW_BASE = 12'h100;  // + 64 * partition + 16 * window
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_OWNER_BASE = 12'h800;  // + 4 * slot
+
+  localparam logic [31:0] SRG_ID_VALUE = 32'h5352_4701;
+
+  // PARTITION PAGE MAP (byte offsets within the 4 KiB page)
+  localparam logic [11:0] PG_SQ_BASE_LO = 12'h000;
+  localparam logic [11:0] PG_SQ_BASE_HI = 12'h004;
+  localparam logic [11:0] PG_SQ_SIZE = 12'h008;
+  localparam logic [11:0] PG_SQ_TAIL = 12'h00C;
+  localparam logic [11:0] PG_SQ_HEAD = 12'h010;
+  localparam logic [11:0] PG_CQ_BASE_LO = 12'h018;
+  localparam logic [11:0] PG_CQ_BASE_HI = 12'h01C;
+  localparam logic [11:0] PG_CQ_SIZE = 12'h020;
+  localparam logic [11:0] PG_CQ_HEAD = 12'h024;
+  localparam logic [11:0] PG_CQ_TAIL = 12'h028;
+  localparam logic [11:0] PG_CTRL = 12'h02C;
+  localparam logic [11:0] PG_STATUS = 12'h030;
+  localparam logic [11:0] PG_RESUME = 12'h034;
+  localparam logic [11:0] PG_IRQ_ENABLE = 12'h040;
+  localparam logic [11:0] PG_IRQ_STATUS = 12'h044;
+  localparam logic [11:0] PG_IRQ_CLEAR = 12'h048;
+  localparam logic [11:0] PG_OVF_COUNT = 12'h050;
+  localparam logic [11:0] PG_OVF_DATA0 = 12'h054;  // four words, reading the last pops
+  localparam logic [11:0] PG_OVF_DATA3 = 12'h060;
+
+endpackage
