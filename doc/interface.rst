@@ -539,14 +539,18 @@ Cost functions
 ~~~~~~~~~~~~~~
 
 Let ``m`` be the operand length in 32-bit words (``n / 32``, or ``n / 64`` for a CRT half) and ``P``
-the number of processing elements. A Montgomery product takes T(m) cycles from its start to the
-selection of its result:
+the number of processing elements. A Montgomery product takes T(m) cycles, counted from the cycle
+its request is accepted to the cycle it reports its result, both included. With
+``R = ceil(m / P)`` passes and ``d = m - (R - 1) P`` digits in the first pass:
 
 .. code-block:: text
 
-   passes  = ceil(m / P)
-   P_last  = m - (passes - 1) * P
-   T(m)    = 4 + (passes - 1) * max(m + 1, 3 P) + (P_last - 1) * 3 + (m + 1) + 2
+   R = 1:  T(m) = 4 m + 9
+   R > 1:  T(m) = max(m + 1, 3 d + 3) + (R - 2) max(m + 1, 3 P + 3) + 3 P + m + 9
+
+With eight PEs this gives 41, 60, 76, 95, 164, 552 and 2,096 cycles for m = 8, 12, 16, 17, 32, 64
+and 128. The constant q of a new modulus takes 12 cycles and the clear of the multiplier's
+registers 3.
 
 The per-operation costs are built from T(m), the ALU and transfer cycles and the scrub, and are
 listed in the cost table of the core (``doc/cost.rst``), which is part of this specification.
