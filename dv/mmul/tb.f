@@ -1,0 +1,2 @@
+-f rtl/core/mmul.f
+dv/mmul/tb_srg_mmul.sv
