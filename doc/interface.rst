@@ -102,7 +102,7 @@ Ports
      - 
      - 
      - AXI4-Lite completer for the partition pages, 15-bit byte address (bits 14:12 select the
-       partition), 32-bit data, ``*prot`` ignored
+       partition), 32-bit data, ``*prot`` ignored, one read and one write outstanding
    * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
      - 
      - 
@@ -395,8 +395,9 @@ Rings
 
 Each partition has one submission ring and one completion ring in host memory. Sizes are powers of
 two from 2 to 4,096 entries, set as log2 in ``SQ_SIZE`` and ``CQ_SIZE``. The submission ring base
-must be 64-byte aligned and the completion ring base 16-byte aligned. Ring registers may be changed
-only while the ring is disabled (``CTRL.ENABLE`` = 0); writes to them while enabled are ignored.
+must be 64-byte aligned and the completion ring base 16-byte aligned. Ring base and size registers may
+be changed only while the ring is disabled (``CTRL.ENABLE`` = 0). A write to them while it is
+enabled answers SLVERR and has no effect.
 
 Indices run from 0 to size - 1 and wrap. The host owns ``SQ_TAIL`` and ``CQ_HEAD``, the block owns
 ``SQ_HEAD`` and ``CQ_TAIL``. The submission ring is empty when head equals tail, so it holds at most
@@ -590,8 +591,10 @@ Requests that meet
      - the pause wins and the ring stays paused
    * - ``RESUME`` while not paused
      - no effect
-   * - page write to a ring register while the ring is enabled
-     - ignored, reads return the old value
+   * - page write to a ring base or size register while the ring is enabled
+     - SLVERR, no effect
+   * - page read and write of one register in the same cycle
+     - the read returns the old value
    * - owner change of a slot while a job uses its record
      - the record is unusable for new jobs at once; the running jobs finish with the old key;
        zeroization starts after they complete
@@ -625,7 +628,7 @@ and ready output is low, ``entropy_ready_o`` is low, interrupts and the alarm ar
 register, table, queue and RAM control takes its reset value. RAM contents are not cleared by reset
 and are never read before being written by a job. The first cycle after ``rst_ni`` rises, every port
 may accept a transfer. The windows are empty, every key slot is unassigned and invalid, every weight
-and quota is 1, and every ring is disabled.
+is 1, every quota is 8, and every ring is disabled.
 
 Partition reset
 ~~~~~~~~~~~~~~~
@@ -702,8 +705,9 @@ APB management registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 All registers are 32 bits. Reserved bits read as zero and are ignored on write. An access to an
-address not listed completes with PSLVERR and no effect. PREADY is high in the access phase of every
-transfer, so each transfer takes two cycles.
+address not listed, or to a partition or window beyond the build, completes with PSLVERR and no
+effect. A write to a read-only register is ignored and answers OKAY. PREADY is high in the access
+phase of every transfer, so each transfer takes two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -729,7 +733,8 @@ transfer, so each transfer takes two cycles.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0 alarm, 1 entropy health latch, 15:8 partitions in reset
+     - 0 alarm, 1 entropy health latch, 2 owner change in progress, 8 + p partition p in
+       reset, 16 + p partition p halted by its alarm
    * - 0x010
      - ``ALARM_CAUSE``
      - RO
@@ -757,19 +762,20 @@ transfer, so each transfer takes two cycles.
    * - 0x028
      - ``BASE_QUANTUM``
      - RW
-     - 23:0 base quantum in core-cycles, reset value 4,096
+     - 23:0 base quantum in core-cycles, reset value 4,096; writing 0 answers PSLVERR
    * - 0x02C
      - ``ALARM_PART``
-     - RO
+     - RW1C
      - bits 4p+3:4p the cause bits recorded for partition p
    * - 0x040 + 4p
      - ``WEIGHT[p]``
      - RW
-     - 7:0 weight, 1 to 255 (0 is taken as 1), reset value 1
+     - 7:0 weight, 1 to 255, reset value 1; writing 0 answers PSLVERR
    * - 0x060 + 4p
      - ``QUOTA[p]``
      - RW
-     - 3:0 jobs in flight, 1 to 8 (0 is taken as 1, above 8 as 8), reset value 1
+     - 3:0 jobs in flight, 1 to 8, reset value 8; writing 0 or a value above 8 answers
+       PSLVERR
    * - 0x100 + 64p + 16w
      - ``WIN_BASE_LO[p][w]``
      - RW
@@ -789,7 +795,9 @@ transfer, so each transfer takes two cycles.
    * - 0x800 + 4s
      - ``KEY_OWNER[s]``
      - RW
-     - 2:0 owner, 7 assigned, 8 record valid (RO), 31 busy (RO)
+     - 2:0 owner, 7 assigned, 8 record valid (RO), 31 busy (RO). Only one owner change can
+       be in progress: an owner write while one is busy, or an owner beyond ``num_partitions``,
+       answers PSLVERR
 
 Partition page
 ~~~~~~~~~~~~~~
@@ -821,7 +829,7 @@ whose partition is in reset, completes with SLVERR and no effect.
    * - 0x00C
      - ``SQ_TAIL``
      - RW
-     - 11:0 tail index, the doorbell
+     - 11:0 tail index, the doorbell, masked to the ring size
    * - 0x010
      - ``SQ_HEAD``
      - RO
@@ -841,7 +849,8 @@ whose partition is in reset, completes with SLVERR and no effect.
    * - 0x024
      - ``CQ_HEAD``
      - RW
-     - 11:0 head index, written by the host after consuming records
+     - 11:0 head index, written by the host after consuming records, masked to the ring
+       size
    * - 0x028
      - ``CQ_TAIL``
      - RO

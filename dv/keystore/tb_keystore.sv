@@ -1,0 +1,767 @@
+// Key store ports, ownership refusal, use counts and zeroization of srg_keystore.
+`timescale 1ns / 1ps
+
+module tb_keystore;
+  import srg_pkg::*;
+
+`ifdef SMALL_CFG
+  localparam srg_cfg_t CFG = SRG_LAYOUT_CFG;
+`else
+  localparam srg_cfg_t CFG = SRG_DEFAULT_CFG;
+`endif
+  localparam int unsigned CORES = CFG.num_cores;
+  localparam int unsigned SLOTS = CFG.num_key_slots;
+  localparam int unsigned PARTS = CFG.num_partitions;
+  localparam int unsigned WORDS = SLOTS * SLOT_WORDS;
+  localparam int unsigned SHARED = CORES;  // requester index of the shared port
+  localparam int unsigned HISTORY = 16;
+
+  // BOOKKEEPING
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(string what, logic [63:0] got, logic [63:0] expected);
+    if (got !== expected) begin
+      failed++;
+      $display("MISMATCH %s: got %h expected %h at %0t", what, got, expected, $time);
+    end else begin
+      passed++;
+    end
+  endfunction
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #5 clk = ~clk;
+
+  frame_phase_t                phase;
+  key_req_t        [CORES-1:0] core_req = '0;
+  key_rsp_t        [CORES-1:0] core_rsp;
+  key_req_t                    shared_req = '0;
+  logic                        shared_gnt;
+  key_rsp_t                    shared_rsp;
+  key_owner_t      [SLOTS-1:0] owner = '0;
+  logic            [SLOTS-1:0] key_valid;
+  key_install_t                install = '0;
+  key_use_t                    use_accept = '0;
+  key_use_t                    use_done = '0;
+  key_lookup_req_t             lookup_req = '0;
+  key_lookup_t                 lookup;
+  key_zero_req_t               job_zero = '0;
+  logic                        job_zero_ready;
+  key_zero_rsp_t               job_zero_rsp;
+  key_zero_req_t               owner_zero = '0;
+  logic                        owner_zero_ready;
+  key_zero_rsp_t               owner_zero_rsp;
+  alarm_vec_t                  alarm;
+
+  srg_frame u_frame (
+      .clk_i  (clk),
+      .rst_ni (rst_ni),
+      .phase_o(phase)
+  );
+
+  srg_keystore #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase),
+      .core_req_i        (core_req),
+      .core_rsp_o        (core_rsp),
+      .shared_req_i      (shared_req),
+      .shared_gnt_o      (shared_gnt),
+      .shared_rsp_o      (shared_rsp),
+      .owner_i           (owner),
+      .key_valid_o       (key_valid),
+      .install_i         (install),
+      .use_accept_i      (use_accept),
+      .use_done_i        (use_done),
+      .lookup_i          (lookup_req),
+      .lookup_o          (lookup),
+      .job_zero_req_i    (job_zero),
+      .job_zero_ready_o  (job_zero_ready),
+      .job_zero_rsp_o    (job_zero_rsp),
+      .owner_zero_req_i  (owner_zero),
+      .owner_zero_ready_o(owner_zero_ready),
+      .owner_zero_rsp_o  (owner_zero_rsp),
+      .alarm_o           (alarm)
+  );
+
+  // REFERENCE MODEL
+  // Memory contents, record table and use counts as the specification describes them.
+  logic [63:0] memory[WORDS];
+  logic known[WORDS];  // false after a write that a reset may have cut off
+  logic valid_model[SLOTS];
+  key_kind_e kind_model[SLOTS];
+  logic [KEY_LEN_W-1:0] length_model[SLOTS];
+  int use_model[SLOTS];
+  logic frozen[SLOTS];  // under zeroization, random traffic stays away
+  int unsigned last_request[SLOTS];
+  logic random_owners = 1'b0;
+
+  typedef struct {
+    logic        valid;
+    int          target;
+    logic        error;
+    logic [63:0] data;
+    logic        check_data;
+  } expect_t;
+
+  // expected responses and alarms, by the cycle in which they must be seen
+  expect_t    expected_rsp[HISTORY];
+  alarm_vec_t expected_alarm[HISTORY];
+  int unsigned cycle = 0;
+  int unsigned owner_alarms = 0;
+
+  function automatic int unsigned address(slot_id_t slot, logic [2:0] word);
+    return int'(slot) * SLOT_WORDS + int'(word);
+  endfunction
+
+  function automatic logic owns(part_id_t part, slot_id_t slot);
+    return owner[slot].assigned && owner[slot].owner == part;
+  endfunction
+
+  // A request taken at this cycle: its expected response and its effect on the model.
+  function automatic void model_request(int target, key_req_t request);
+    int unsigned index = address(request.slot, request.word);
+    expect_t response;
+    logic allowed = owns(request.part, request.slot);
+    last_request[request.slot] = cycle;
+    response.valid = 1'b1;
+    response.target = target;
+    response.error = !allowed;
+    response.check_data = 1'b1;
+    response.data = '0;
+    if (allowed && request.write) begin
+      memory[index] = request.wdata;
+      known[index]  = 1'b1;
+    end else if (allowed) begin
+      response.data = memory[index];
+      response.check_data = known[index];
+    end
+    expected_rsp[(cycle+KEY_RSP_LATENCY)%HISTORY] = response;
+    if (!allowed && target != SHARED) begin
+      expected_alarm[(cycle+2)%HISTORY][ALARM_OWNER][request.part] = 1'b1;
+      owner_alarms++;
+    end
+  endfunction
+
+  // STIMULUS CONTROL
+  logic random_cores = 1'b0;
+  logic random_shared = 1'b0;
+  logic random_lookups = 1'b0;
+  int unsigned pool_low = 0;
+  int unsigned pool_size = 24;
+  key_req_t directed[CORES+1];  // one request to issue on the requester's next slot
+  logic directed_pending[CORES+1];
+  logic [63:0] directed_data[CORES+1];
+  logic directed_error[CORES+1];
+  logic directed_done[CORES+1];
+  int unsigned directed_cycle[CORES+1];
+
+  function automatic key_req_t random_request();
+    key_req_t request;
+    slot_id_t slot;
+    do begin
+      slot = slot_id_t'(pool_low + $urandom_range(pool_size - 1));
+    end while (frozen[slot]);
+    request.valid = 1'b1;
+    request.write = $urandom_range(2) == 0;
+    request.slot  = slot;
+    request.word  = 3'($urandom);
+    request.wdata = {$urandom, $urandom};
+    // mostly the owner, sometimes another partition
+    if (owner[slot].assigned && $urandom_range(7) != 0) request.part = owner[slot].owner;
+    else request.part = part_id_t'($urandom_range(PARTS - 1));
+    return request;
+  endfunction
+
+  // Inputs of the coming rising edge are set here, after the responses of the last one are
+  // checked.
+  expect_t lookup_expect;
+  logic lookup_pending = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_ni) begin
+      core_req   <= '0;
+      shared_req <= '0;
+      lookup_req <= '0;
+      for (int h = 0; h < HISTORY; h++) begin
+        expected_rsp[h]   = '{valid: 1'b0, target: 0, error: 1'b0, data: '0, check_data: 1'b0};
+        expected_alarm[h] = '0;
+      end
+      lookup_pending = 1'b0;
+      cycle = 0;
+    end else begin
+      cycle++;
+
+      // RESPONSE CHECK
+      begin
+        automatic expect_t response = expected_rsp[cycle%HISTORY];
+        for (int c = 0; c < CORES; c++) begin
+          automatic logic mine = response.valid && response.target == c;
+          check($sformatf("core %0d rsp valid", c), 64'(core_rsp[c].valid), 64'(mine));
+          if (mine) begin
+            check($sformatf("core %0d rsp error", c), 64'(core_rsp[c].error), 64'(response.error));
+            if (response.check_data) begin
+              check($sformatf("core %0d rsp data", c), core_rsp[c].rdata, response.data);
+            end
+            if (directed_pending[c]) begin
+              directed_data[c] = core_rsp[c].rdata;
+              directed_error[c] = core_rsp[c].error;
+              directed_done[c] = 1'b1;
+              directed_pending[c] = 1'b0;
+            end
+          end
+        end
+        check("shared rsp valid", 64'(shared_rsp.valid),
+              64'(response.valid && response.target == SHARED));
+        if (response.valid && response.target == SHARED) begin
+          check("shared rsp error", 64'(shared_rsp.error), 64'(response.error));
+          if (response.check_data) check("shared rsp data", shared_rsp.rdata, response.data);
+          if (directed_pending[SHARED]) begin
+            directed_data[SHARED] = shared_rsp.rdata;
+            directed_error[SHARED] = shared_rsp.error;
+            directed_done[SHARED] = 1'b1;
+            directed_pending[SHARED] = 1'b0;
+          end
+        end
+        expected_rsp[cycle%HISTORY].valid = 1'b0;
+        check("owner alarm", 64'(alarm[ALARM_OWNER]),
+              64'(expected_alarm[cycle%HISTORY][ALARM_OWNER]));
+        expected_alarm[cycle%HISTORY] = '0;
+      end
+
+      if (lookup_pending) begin
+        check("lookup owned", 64'(lookup.owned), 64'(lookup_expect.error));
+        check("lookup valid/kind/length", {lookup.valid, lookup.kind, lookup.length},
+              lookup_expect.data);
+        lookup_pending = 1'b0;
+      end
+
+      // OWNER CHANGES
+      // Ownership is checked the cycle after a request, so a slot asked for in the last cycle
+      // keeps its owner one more cycle.
+      if (random_owners && $urandom_range(15) == 0) begin
+        automatic int slot = int'(pool_low) + $urandom_range(pool_size - 1);
+        if (!frozen[slot] && last_request[slot] + 1 < cycle) begin
+          owner[slot] = '{
+              assigned: $urandom_range(3) != 0,
+              owner: part_id_t'($urandom_range(PARTS - 1))
+          };
+        end
+      end
+
+      // CORE REQUESTS
+      core_req <= '0;
+      for (int c = 0; c < CORES; c++) begin
+        if (int'(phase) == c) begin
+          automatic key_req_t request = '0;
+          if (directed[c].valid) begin
+            request = directed[c];
+            directed[c].valid = 1'b0;
+            directed_pending[c] = 1'b1;
+            directed_cycle[c] = cycle;
+          end else if (random_cores && $urandom_range(3) != 0) begin
+            request = random_request();
+          end
+          if (request.valid) begin
+            core_req[c] <= request;
+            model_request(c, request);
+          end
+        end
+      end
+
+      // SHARED REQUESTS
+      begin
+        automatic key_req_t request = '0;
+        if (directed[SHARED].valid) begin
+          request = directed[SHARED];
+        end else if (random_shared && $urandom_range(1) == 0) begin
+          request = random_request();
+        end
+        shared_req <= request;
+        #1;
+        if (request.valid && shared_gnt) begin
+          if (directed[SHARED].valid) begin
+            directed[SHARED].valid   = 1'b0;
+            directed_pending[SHARED] = 1'b1;
+          end
+          model_request(SHARED, request);
+        end
+      end
+
+      // LOOKUPS
+      if (random_lookups) lookup_req <= '0;
+      if (random_lookups && $urandom_range(1) == 0) begin
+        automatic slot_id_t slot = slot_id_t'(pool_low + $urandom_range(pool_size - 1));
+        automatic
+        part_id_t
+        part = ($urandom_range(
+            3
+        ) != 0 && owner[slot].assigned) ? owner[slot].owner : part_id_t'($urandom_range(
+            PARTS - 1
+        ));
+        lookup_req <= '{valid: 1'b1, part: part, slot: slot};
+        lookup_expect.error = owns(part, slot);
+        lookup_expect.data = 64'({
+          valid_model[slot],
+          valid_model[slot] ? kind_model[slot] : KEY_KIND_NONE,
+          valid_model[slot] ? length_model[slot] : 7'd0
+        });
+        lookup_pending = !frozen[slot];
+      end
+    end
+  end
+
+  // DIRECTED HELPERS
+  task automatic issue(int target, logic write, part_id_t part, slot_id_t slot, logic [2:0] word,
+                       logic [63:0] data, output logic [63:0] read_data, output logic error);
+    directed_done[target] = 1'b0;
+    directed[target] = '{
+        valid: 1'b1,
+        write: write,
+        part: part,
+        slot: slot,
+        word: word,
+        wdata: data
+    };
+    while (!directed_done[target]) @(posedge clk);
+    read_data = directed_data[target];
+    error = directed_error[target];
+  endtask
+
+  task automatic fill_record(int target, part_id_t part, slot_id_t first, int length,
+                             key_kind_e kind);
+    logic [63:0] ignored;
+    logic error;
+    for (int s = 0; s < length; s++) begin
+      for (int w = 0; w < SLOT_WORDS; w++) begin
+        issue(target, 1'b1, part, slot_id_t'(first + s), 3'(w), {$urandom, $urandom} | 64'd1,
+              ignored, error);
+        check("fill write accepted", 64'(error), 0);
+      end
+    end
+    @(negedge clk);
+    install <= '{valid: 1'b1, part: part, slot: first, kind: kind, length: KEY_LEN_W'(length)};
+    @(negedge clk);
+    install <= '0;
+    valid_model[first]  = 1'b1;
+    kind_model[first]   = kind;
+    length_model[first] = KEY_LEN_W'(length);
+  endtask
+
+  task automatic set_owner(int first, int length, logic assigned, part_id_t part);
+    @(negedge clk);
+    for (int s = first; s < first + length; s++) begin
+      owner[s] = '{assigned: assigned, owner: part};
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic use_event(logic accept, slot_id_t slot);
+    @(negedge clk);
+    if (accept) begin
+      use_accept <= '{valid: 1'b1, slot: slot};
+      use_model[slot]++;
+    end else begin
+      use_done <= '{valid: 1'b1, slot: slot};
+      use_model[slot]--;
+    end
+    @(negedge clk);
+    use_accept <= '0;
+    use_done   <= '0;
+  endtask
+
+  task automatic lookup_check(part_id_t part, slot_id_t slot, logic owned, logic valid, logic busy,
+                              string what);
+    @(negedge clk);
+    lookup_req <= '{valid: 1'b1, part: part, slot: slot};
+    @(negedge clk);
+    lookup_req <= '0;
+    check({what, " owned"}, 64'(lookup.owned), 64'(owned));
+    check({what, " valid"}, 64'(lookup.valid), 64'(valid));
+    check({what, " busy"}, 64'(lookup.busy), 64'(busy));
+    if (valid) begin
+      check({what, " kind"}, 64'(lookup.kind), 64'(kind_model[slot]));
+      check({what, " length"}, 64'(lookup.length), 64'(length_model[slot]));
+    end
+  endtask
+
+  // Runs a zeroization and returns its response. The model is zeroed when it ends well.
+  task automatic zeroize(logic from_owner, part_id_t part, slot_id_t first, int length,
+                         output key_zero_rsp_t response, output int unsigned cycles);
+    key_zero_req_t request = '{
+        valid: 1'b1,
+        part: part,
+        first: first,
+        length: KEY_LEN_W'(length)
+    };
+    for (int s = first; s < first + length && s < SLOTS; s++) frozen[s] = 1'b1;
+    @(negedge clk);
+    if (from_owner) owner_zero <= request;
+    else job_zero <= request;
+    #1;
+    while (!(from_owner ? owner_zero_ready : job_zero_ready)) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    if (from_owner) owner_zero <= '0;
+    else job_zero <= '0;
+    cycles   = 0;
+    response = '0;
+    while (!(from_owner ? owner_zero_rsp.done : job_zero_rsp.done) && cycles < 100000) begin
+      @(posedge clk);
+      #1;
+      cycles++;
+    end
+    response = from_owner ? owner_zero_rsp : job_zero_rsp;
+    check("zeroization ends", 64'(cycles < 100000), 1);
+  endtask
+
+  function automatic void zero_model(slot_id_t first, int length);
+    for (int s = first; s < first + length; s++) begin
+      for (int w = 0; w < SLOT_WORDS; w++) begin
+        memory[s*SLOT_WORDS+w] = '0;
+        known[s*SLOT_WORDS+w]  = 1'b1;
+      end
+      valid_model[s] = 1'b0;
+      frozen[s] = 1'b0;
+    end
+  endfunction
+
+  task automatic read_back_check(int target, part_id_t part, slot_id_t first, int length,
+                                 string what);
+    logic [63:0] data;
+    logic error;
+    for (int s = 0; s < length; s++) begin
+      for (int w = 0; w < SLOT_WORDS; w++) begin
+        issue(target, 1'b0, part, slot_id_t'(first + s), 3'(w), '0, data, error);
+      end
+    end
+    check({what, " read back"}, 0, 0);
+  endtask
+
+  // TESTS
+  task automatic test_first_cycle_after_reset();
+    logic [63:0] data;
+    logic error;
+    // Phase 0 is the first cycle after reset, so core 0 asks in exactly that cycle.
+    rst_ni   = 1'b0;
+    owner[3] = '{assigned: 1'b1, owner: 3'd1};
+    repeat (2) @(negedge clk);
+    directed_done[0] = 1'b0;
+    directed[0] = '{
+        valid: 1'b1,
+        write: 1'b1,
+        part: 3'd1,
+        slot: 9'd3,
+        word: 3'd2,
+        wdata: 64'hFEED_0000_0000_0001
+    };
+    @(posedge clk);
+    #1;
+    rst_ni = 1'b1;
+    while (!directed_done[0]) @(posedge clk);
+    check("first-cycle request taken", 64'(directed_cycle[0]), 1);
+    check("first-cycle request accepted", 64'(directed_error[0]), 0);
+    issue(0, 1'b0, 3'd1, 9'd3, 3'd2, '0, data, error);
+    check("first-cycle write stored", data, 64'hFEED_0000_0000_0001);
+  endtask
+
+  task automatic test_record_life();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    logic [63:0] data;
+    logic error;
+    part_id_t part = part_id_t'(PARTS - 1);
+    slot_id_t first = 9'd40;
+    int length = 3;
+    set_owner(first, length, 1'b1, part);
+    fill_record(SHARED, part, first, length, KEY_KIND_RSA);
+    check("valid after install", 64'(key_valid[first]), 1);
+    lookup_check(part, first, 1'b1, 1'b1, 1'b0, "installed record");
+    lookup_check(part_id_t'(0), first, 1'b0, 1'b1, 1'b0, "record seen by another partition");
+
+    // an install by a partition that does not own the slot is ignored
+    @(negedge clk);
+    install <= '{valid: 1'b1, part: 3'd0, slot: 9'd60, kind: KEY_KIND_P256, length: 7'd1};
+    @(negedge clk);
+    install <= '0;
+    check("install without ownership", 64'(key_valid[60]), 0);
+
+    // a refused core read returns zero, flags the error and raises the owner alarm
+    issue(1 % CORES, 1'b0, part_id_t'(0), first, 3'd1, '0, data, error);
+    check("foreign read data", data, 0);
+    check("foreign read error", 64'(error), 1);
+
+    // zeroization waits for the jobs that use the record
+    use_event(1'b1, first);
+    use_event(1'b1, first);
+    fork
+      zeroize(1'b0, part, first, length, response, cycles);
+      begin
+        repeat (30) @(negedge clk);
+        lookup_check(part, first, 1'b1, 1'b0, 1'b1, "record waiting for zeroization");
+        check("valid cleared at once", 64'(key_valid[first]), 0);
+        issue(0, 1'b0, part, first, 3'd5, '0, data, error);
+        check("key still readable by its running job", data, memory[address(first, 3'd5)]);
+        use_event(1'b0, first);
+        repeat (40) @(negedge clk);
+        check("still waiting for the last job", 64'(job_zero_rsp.done), 0);
+        for (int w = 0; w < SLOT_WORDS; w++) begin
+          issue(0, 1'b0, part, first, 3'(w), '0, data, error);
+          check("nothing zeroed while the record is in use", data, memory[address(first, 3'(w))]);
+        end
+        use_event(1'b0, first);
+      end
+    join
+    check("zeroization ok", 64'(response.ok), 1);
+    check("zeroization not refused", 64'(response.refused), 0);
+    check("zeroization took the frames it needs", 64'(cycles >= 2 * 8 * length * FRAME_LEN), 1);
+    zero_model(first, length);
+    for (int s = 0; s < length; s++) begin
+      for (int w = 0; w < SLOT_WORDS; w++) begin
+        issue(0, 1'b0, part, slot_id_t'(first + s), 3'(w), '0, data, error);
+        check("zeroized word", data, 0);
+      end
+    end
+    check("zeroize alarm quiet", 64'(alarm[ALARM_ZEROIZE]), 0);
+  endtask
+
+  task automatic test_refused_zeroization();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    part_id_t part = part_id_t'(1);
+    slot_id_t first = 9'd100;
+    set_owner(first, 2, 1'b1, part);
+    set_owner(first + 2, 1, 1'b1, part_id_t'(0));
+    set_owner(first + 3, 1, 1'b1, part);
+    fill_record(SHARED, part, first, 2, KEY_KIND_P384);
+    fill_record(SHARED, part, first + 3, 1, KEY_KIND_P256);
+    zeroize(1'b0, part, first, 4, response, cycles);
+    check("refused zeroization not ok", 64'(response.ok), 0);
+    check("refused zeroization flagged", 64'(response.refused), 1);
+    check("refusal raises no alarm", 64'(alarm), 0);
+    // the owned slots before the foreign one are zero, the one after it untouched
+    zero_model(first, 2);
+    frozen[first+2] = 1'b0;
+    frozen[first+3] = 1'b0;
+    for (int w = 0; w < SLOT_WORDS; w++) begin
+      logic [63:0] data;
+      logic error;
+      issue(0, 1'b0, part, first + 1, 3'(w), '0, data, error);
+      check("zeroized before refusal", data, 0);
+      issue(0, 1'b0, part, first + 3, 3'(w), '0, data, error);
+      check("untouched after refusal", data, memory[address(first+3, 3'(w))]);
+    end
+    check("record after refusal still valid", 64'(key_valid[first+3]), 1);
+  endtask
+
+  task automatic test_owner_change();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    part_id_t part = part_id_t'(0);
+    slot_id_t first = 9'd200;
+    logic [63:0] data;
+    logic error;
+    set_owner(first, 4, 1'b1, part);
+    fill_record(SHARED, part, first, 4, KEY_KIND_RSA);
+    use_event(1'b1, first);
+    fork
+      zeroize(1'b1, part, first + 2, 1, response, cycles);
+      begin
+        repeat (20) @(negedge clk);
+        check("record invalid during owner change", 64'(key_valid[first]), 0);
+        lookup_check(part, first, 1'b1, 1'b0, 1'b1, "record busy during owner change");
+        use_event(1'b0, first);
+      end
+    join
+    check("owner zeroization ok", 64'(response.ok), 1);
+    zero_model(first + 2, 1);
+    valid_model[first] = 1'b0;
+    for (int w = 0; w < SLOT_WORDS; w++) begin
+      issue(0, 1'b0, part, first + 2, 3'(w), '0, data, error);
+      check("owner change zeroed slot", data, 0);
+      issue(0, 1'b0, part, first + 1, 3'(w), '0, data, error);
+      check("neighbour slot kept", data, memory[address(first+1, 3'(w))]);
+    end
+    lookup_check(part, first, 1'b1, 1'b0, 1'b0, "record after owner change");
+  endtask
+
+  // An owner change that waits behind a job zeroization makes its record busy at once.
+  task automatic test_owner_waiting();
+    key_zero_rsp_t job_response;
+    key_zero_rsp_t owner_response;
+    int unsigned job_cycles;
+    int unsigned owner_cycles;
+    part_id_t job_part = part_id_t'(2 % PARTS);
+    part_id_t owner_part = part_id_t'(0);
+    set_owner(400, 1, 1'b1, job_part);
+    set_owner(410, 3, 1'b1, owner_part);
+    fill_record(SHARED, job_part, 400, 1, KEY_KIND_X25519);
+    fill_record(SHARED, owner_part, 410, 3, KEY_KIND_RSA);
+    use_event(1'b1, 400);
+    fork
+      zeroize(1'b0, job_part, 400, 1, job_response, job_cycles);
+      begin
+        repeat (30) @(negedge clk);
+        fork
+          zeroize(1'b1, owner_part, 411, 1, owner_response, owner_cycles);
+          begin
+            repeat (3) @(negedge clk);
+            check("owner change waits for the engine", 64'(owner_zero_ready), 0);
+            lookup_check(owner_part, 410, 1'b1, 1'b1, 1'b1,
+                         "record busy while its owner change waits");
+            lookup_check(owner_part, 413, 1'b0, 1'b0, 1'b0, "slot past the record");
+            use_event(1'b0, 400);
+          end
+        join
+      end
+    join
+    check("job zeroization ok", 64'(job_response.ok), 1);
+    check("waiting owner zeroization ok", 64'(owner_response.ok), 1);
+    zero_model(400, 1);
+    zero_model(411, 1);
+    valid_model[410] = 1'b0;
+    check("record invalid after owner change", 64'(key_valid[410]), 0);
+  endtask
+
+  task automatic test_read_back_mismatch();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    part_id_t part = part_id_t'(PARTS - 1);
+    slot_id_t first = 9'd300;
+    logic [63:0] data;
+    logic error;
+    alarm_vec_t seen = '0;
+    set_owner(first, 2, 1'b1, part);
+    fill_record(SHARED, part, first, 2, KEY_KIND_P521);
+    // A core writes the last word again between its zero write (frame 15 of the write pass) and
+    // its read-back (frame 15 of the read pass), so the read-back is not zero.
+    fork
+      zeroize(1'b0, part, first, 2, response, cycles);
+      begin
+        repeat (8 * 2 * FRAME_LEN + 40) @(negedge clk);
+        issue(CORES - 1, 1'b1, part, first + 1, 3'd7, 64'h0BAD, data, error);
+      end
+      begin
+        repeat (1200) begin
+          @(negedge clk);
+          seen |= alarm;
+        end
+      end
+    join
+    check("mismatch not ok", 64'(response.ok), 0);
+    check("mismatch not refused", 64'(response.refused), 0);
+    check("zeroize alarm", 64'(seen[ALARM_ZEROIZE]), 64'(1 << part));
+    zero_model(first, 2);
+    memory[address(first+1, 3'd7)] = 64'h0BAD;
+  endtask
+
+  task automatic test_random(int unsigned cycles_to_run);
+    pool_low  = 0;
+    pool_size = 24;
+    for (int s = 0; s < pool_size; s++) begin
+      owner[s] = '{
+          assigned: $urandom_range(4) != 0,
+          owner: part_id_t'($urandom_range(PARTS - 1))
+      };
+    end
+    random_cores   = 1'b1;
+    random_shared  = 1'b1;
+    random_lookups = 1'b1;
+    random_owners  = 1'b1;
+    repeat (cycles_to_run) @(negedge clk);
+    random_owners  = 1'b0;
+    random_cores   = 1'b0;
+    random_shared  = 1'b0;
+    random_lookups = 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // A reset may cut off a write that was taken but not yet performed.
+  task automatic test_reset_in_traffic(int unsigned after);
+    random_cores  = 1'b1;
+    random_shared = 1'b1;
+    repeat (after) @(negedge clk);
+    #2;
+    rst_ni = 1'b0;
+    random_cores = 1'b0;
+    random_shared = 1'b0;
+    for (int i = 0; i < WORDS; i++) begin
+      if (i < 24 * SLOT_WORDS) known[i] = 1'b0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      valid_model[s] = 1'b0;
+      use_model[s]   = 0;
+    end
+    repeat (3) @(negedge clk);
+    #1;
+    check("no key valid after reset", 64'(key_valid != 0), 0);
+    check("no response in reset", 64'(core_rsp != 0 || shared_rsp.valid), 0);
+    check("zeroization not ready in reset", 64'(job_zero_ready || owner_zero_ready), 0);
+    @(posedge clk);
+    #1;
+    rst_ni = 1'b1;
+    // rewrite the pool so later reads are checked again
+    for (int s = 0; s < 24; s++) begin
+      if (owner[s].assigned) begin
+        for (int w = 0; w < SLOT_WORDS; w++) begin
+          logic [63:0] ignored;
+          logic error;
+          issue(SHARED, 1'b1, owner[s].owner, slot_id_t'(s), 3'(w), {$urandom, $urandom}, ignored,
+                error);
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    for (int i = 0; i < WORDS; i++) begin
+      memory[i] = '0;
+      known[i]  = 1'b0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      valid_model[s] = 1'b0;
+      use_model[s] = 0;
+      frozen[s] = 1'b0;
+      last_request[s] = 0;
+      kind_model[s] = KEY_KIND_NONE;
+      length_model[s] = '0;
+    end
+    for (int t = 0; t <= CORES; t++) begin
+      directed[t] = '0;
+      directed_pending[t] = 1'b0;
+      directed_done[t] = 1'b0;
+    end
+    #1 rst_ni = 1'b0;
+    test_first_cycle_after_reset();
+    test_record_life();
+    test_refused_zeroization();
+    test_owner_change();
+    test_owner_waiting();
+    test_read_back_mismatch();
+    test_random(20000);
+    test_reset_in_traffic(777);
+    test_random(5000);
+    test_reset_in_traffic(1234);
+    test_random(3000);
+    check("owner alarms were raised", 64'(owner_alarms > 100), 1);
+
+    $display("keystore: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("keystore: mismatches");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("keystore: timeout");
+    $error("keystore: timeout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/common/srg_pkg.sv
+rtl/common/srg_fifo.sv
+rtl/host/srg_regs_page.sv
+rtl/host/srg_regs.sv
+dv/regs/tb_regs.sv

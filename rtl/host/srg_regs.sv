@@ -1,0 +1,605 @@
+// Management registers on APB and the partition pages on AXI4-Lite.
+module srg_regs
+  import srg_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 management port
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [  APB_ADDR_W-1:0] paddr_i,
+    input  logic [  REG_DATA_W-1:0] pwdata_i,
+    input  logic [REG_DATA_W/8-1:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic                    pready_o,
+    output logic [  REG_DATA_W-1:0] prdata_o,
+    output logic                    pslverr_o,
+
+    // AXI4-Lite partition pages
+    input  logic                    page_awvalid_i,
+    output logic                    page_awready_o,
+    input  logic [ PAGE_ADDR_W-1:0] page_awaddr_i,
+    input  logic [             2:0] page_awprot_i,
+    input  logic                    page_wvalid_i,
+    output logic                    page_wready_o,
+    input  logic [  REG_DATA_W-1:0] page_wdata_i,
+    input  logic [REG_DATA_W/8-1:0] page_wstrb_i,
+    output logic                    page_bvalid_o,
+    input  logic                    page_bready_i,
+    output logic [             1:0] page_bresp_o,
+    input  logic                    page_arvalid_i,
+    output logic                    page_arready_o,
+    input  logic [ PAGE_ADDR_W-1:0] page_araddr_i,
+    input  logic [             2:0] page_arprot_i,
+    output logic                    page_rvalid_o,
+    input  logic                    page_rready_i,
+    output logic [  REG_DATA_W-1:0] page_rdata_o,
+    output logic [             1:0] page_rresp_o,
+
+    // management tables
+    output window_t   [CFG.num_partitions-1:0][CFG.num_windows-1:0] window_o,
+    output part_cfg_t [CFG.num_partitions-1:0]                      part_cfg_o,
+    output cost_t                                                   base_quantum_o,
+    output logic      [CFG.num_partitions-1:0]                      halt_o,
+
+    // rings
+    output ring_cfg_t   [CFG.num_partitions-1:0]              ring_cfg_o,
+    input  ring_state_t [CFG.num_partitions-1:0]              ring_state_i,
+    input  ring_event_t [CFG.num_partitions-1:0]              ring_event_i,
+    input  logic        [CFG.num_partitions-1:0][QUOTA_W-1:0] inflight_i,
+    output logic        [CFG.num_partitions-1:0]              resume_o,
+    input  logic                                              ovf_push_valid_i,
+    input  ovf_push_t                                         ovf_push_i,
+    output logic        [CFG.num_partitions-1:0][QUOTA_W-1:0] ovf_count_o,
+    output logic        [CFG.num_partitions-1:0]              irq_o,
+
+    // partition reset
+    output logic [CFG.num_partitions-1:0] part_reset_o,
+    input  logic [CFG.num_partitions-1:0] part_idle_i,
+
+    // alarm
+    input  alarm_vec_t alarm_i,
+    output logic       alarm_o,
+
+    // entropy health
+    input  logic entropy_fail_i,
+    output logic entropy_clear_o,
+
+    // key ownership
+    output key_owner_t    [CFG.num_key_slots-1:0] key_owner_o,
+    input  logic          [CFG.num_key_slots-1:0] key_valid_i,
+    output key_zero_req_t                         owner_zero_o,
+    input  logic                                  owner_zero_ready_i,
+    input  key_zero_rsp_t                         owner_zero_rsp_i
+);
+
+
+  localparam int unsigned PARTS = CFG.num_partitions;
+  localparam int unsigned WINDOWS = CFG.num_windows;
+  localparam int unsigned SLOTS = CFG.num_key_slots;
+  localparam int unsigned QUANTUM_W = 24;
+  localparam logic [1:0] RESET_SETTLE = 2'd2;  // cycles before part_idle_i is trusted
+  localparam logic [QUOTA_W-1:0] QUOTA_MAX = QUOTA_W'(8);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = WEIGHT_W'(1);
+  localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(4096);
+
+  // key owner fields
+  localparam int unsigned OWNER_ASSIGNED = 7;
+  localparam int unsigned OWNER_VALID = 8;
+  localparam int unsigned OWNER_BUSY = 31;
+
+  // window limit-high fields
+  localparam int unsigned WINDOW_READ = 16;
+  localparam int unsigned WINDOW_WRITE = 17;
+
+  typedef logic [REG_DATA_W-1:0] word_t;
+  typedef logic [REG_DATA_W/8-1:0] strobe_t;
+  typedef logic [APB_ADDR_W-1:0] apb_addr_t;
+
+  typedef enum logic [4:0] {
+    R_NONE,
+    R_ID,
+    R_BUILD,
+    R_CTRL,
+    R_STATUS,
+    R_ALARM_CAUSE,
+    R_ALARM_CLEAR,
+    R_ENTROPY_STATUS,
+    R_ENTROPY_CLEAR,
+    R_PART_RESET,
+    R_PART_RESET_DONE,
+    R_BASE_QUANTUM,
+    R_ALARM_PART,
+    R_WEIGHT,
+    R_QUOTA,
+    R_WINDOW,
+    R_KEY_OWNER
+  } register_e;
+
+  typedef struct packed {
+    register_e  kind;
+    slot_id_t   index;   // partition or key slot
+    logic [1:0] window;
+    logic [1:0] field;   // base low, base high, limit low, limit high
+  } decode_t;
+
+  function automatic word_t merge(word_t old_value, word_t data, strobe_t strobe);
+    word_t result = old_value;
+    for (int b = 0; b < REG_DATA_W / 8; b++) begin
+      if (strobe[b]) begin
+        result[b*8+:8] = data[b*8+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic decode_t decode(apb_addr_t address);
+    decode_t   result = '0;
+    apb_addr_t word_address = address;
+    apb_addr_t window_offset = word_address - REG_WINDOW_BASE;
+    result.kind = R_NONE;
+    unique case (word_address)
+      REG_ID: result.kind = R_ID;
+      REG_BUILD: result.kind = R_BUILD;
+      REG_CTRL: result.kind = R_CTRL;
+      REG_STATUS: result.kind = R_STATUS;
+      REG_ALARM_CAUSE: result.kind = R_ALARM_CAUSE;
+      REG_ALARM_CLEAR: result.kind = R_ALARM_CLEAR;
+      REG_ENTROPY_STATUS: result.kind = R_ENTROPY_STATUS;
+      REG_ENTROPY_CLEAR: result.kind = R_ENTROPY_CLEAR;
+      REG_PART_RESET: result.kind = R_PART_RESET;
+      REG_PART_RESET_DONE: result.kind = R_PART_RESET_DONE;
+      REG_BASE_QUANTUM: result.kind = R_BASE_QUANTUM;
+      REG_ALARM_PART: result.kind = R_ALARM_PART;
+      default: begin
+        if (word_address >= REG_KEY_OWNER_BASE) begin
+          result.index = slot_id_t'((word_address - REG_KEY_OWNER_BASE) >> 2);
+          if (int'(result.index) < SLOTS) result.kind = R_KEY_OWNER;
+        end else if (word_address >= REG_WINDOW_BASE &&
+                     window_offset < apb_addr_t'(64 * MAX_PARTITIONS)) begin
+          result.index  = slot_id_t'(window_offset[8:6]);
+          result.window = window_offset[5:4];
+          result.field  = window_offset[3:2];
+          if (int'(result.index) < PARTS && int'(result.window) < WINDOWS) begin
+            result.kind = R_WINDOW;
+          end
+        end else if (word_address >= REG_QUOTA_BASE &&
+                     word_address < REG_QUOTA_BASE + apb_addr_t'(4 * MAX_PARTITIONS)) begin
+          result.index = slot_id_t'((word_address - REG_QUOTA_BASE) >> 2);
+          if (int'(result.index) < PARTS) result.kind = R_QUOTA;
+        end else if (word_address >= REG_WEIGHT_BASE &&
+                     word_address < REG_WEIGHT_BASE + apb_addr_t'(4 * MAX_PARTITIONS)) begin
+          result.index = slot_id_t'((word_address - REG_WEIGHT_BASE) >> 2);
+          if (int'(result.index) < PARTS) result.kind = R_WEIGHT;
+        end
+      end
+    endcase
+    return result;
+  endfunction
+
+  // MANAGEMENT STATE
+  logic                                            halt_on_alarm_q;
+  logic       [   QUANTUM_W-1:0]                   quantum_q;
+  logic       [       PARTS-1:0][    WEIGHT_W-1:0] weight_q;
+  logic       [       PARTS-1:0][     QUOTA_W-1:0] quota_q;
+  window_t    [       PARTS-1:0][     WINDOWS-1:0] window_q;
+  logic       [ALARM_CAUSES-1:0]                   cause_q;
+  logic       [       PARTS-1:0][ALARM_CAUSES-1:0] part_cause_q;
+  logic       [       PARTS-1:0]                   reset_q;
+  logic       [       PARTS-1:0]                   reset_done_q;
+  key_owner_t [       SLOTS-1:0]                   owner_q;
+
+  // owner change in flight
+  logic                                            change_q;
+  logic                                            change_request_q;
+  slot_id_t                                        change_slot_q;
+  key_owner_t                                      change_owner_q;
+  part_id_t                                        change_old_q;
+
+  // APB
+  // Read data and the error answer are taken in the setup phase, where APB already holds the
+  // address and write data, so every access completes in its first access cycle.
+  decode_t                                         address_decode;
+  word_t                                           read_q;
+  logic                                            error_q;
+  logic                                            access;
+  logic                                            write_access;
+  logic                                            write_error;
+  word_t                                           current;
+  word_t                                           merged;
+
+  assign address_decode = decode({paddr_i[APB_ADDR_W-1:2], 2'b00});
+  assign pready_o = rst_ni;
+  assign access = psel_i && penable_i && rst_ni;
+  assign write_access = access && pwrite_i;
+
+  // READ VALUES
+  function automatic word_t window_word(window_t window, logic [1:0] field);
+    word_t value = '0;
+    unique case (field)
+      2'd0: value = window.base[31:0];
+      2'd1: value[AXI_ADDR_W-33:0] = window.base[AXI_ADDR_W-1:32];
+      2'd2: value = window.limit[31:0];
+      default: begin
+        value[AXI_ADDR_W-33:0] = window.limit[AXI_ADDR_W-1:32];
+        value[WINDOW_READ] = window.read;
+        value[WINDOW_WRITE] = window.write;
+      end
+    endcase
+    return value;
+  endfunction
+
+  word_t register_value;
+
+  always_comb begin
+    automatic int unsigned index = int'(address_decode.index);
+    register_value = '0;
+    unique case (address_decode.kind)
+      R_ID: register_value = SRG_ID_VALUE;
+      R_BUILD: begin
+        register_value[3:0]   = 4'(CFG.num_cores);
+        register_value[7:4]   = 4'(CFG.num_pe);
+        register_value[11:8]  = 4'(CFG.num_partitions);
+        register_value[15:12] = 4'(CFG.max_operand_bits / 1024);
+      end
+      R_CTRL: register_value[0] = halt_on_alarm_q;
+      R_STATUS: begin
+        register_value[0] = |cause_q;
+        register_value[1] = entropy_fail_i;
+        register_value[2] = change_q;
+        register_value[8+:PARTS] = reset_q;
+        register_value[16+:PARTS] = halt_o;
+      end
+      R_ALARM_CAUSE: register_value[ALARM_CAUSES-1:0] = cause_q;
+      R_ENTROPY_STATUS: register_value[0] = entropy_fail_i;
+      R_PART_RESET: register_value[PARTS-1:0] = reset_q;
+      R_PART_RESET_DONE: register_value[PARTS-1:0] = reset_done_q;
+      R_BASE_QUANTUM: register_value[QUANTUM_W-1:0] = quantum_q;
+      R_ALARM_PART: register_value[PARTS*ALARM_CAUSES-1:0] = part_cause_q;
+      R_WEIGHT, R_QUOTA, R_WINDOW: begin
+        for (int p = 0; p < PARTS; p++) begin
+          if (index == p) begin
+            if (address_decode.kind == R_WEIGHT) begin
+              register_value[WEIGHT_W-1:0] = weight_q[p];
+            end else if (address_decode.kind == R_QUOTA) begin
+              register_value[QUOTA_W-1:0] = quota_q[p];
+            end else begin
+              register_value =
+                  window_word(window_q[p][address_decode.window], address_decode.field);
+            end
+          end
+        end
+      end
+      R_KEY_OWNER: begin
+        register_value[PART_ID_W-1:0] = owner_q[index].owner;
+        register_value[OWNER_ASSIGNED] = owner_q[index].assigned;
+        register_value[OWNER_VALID] = key_valid_i[index];
+        register_value[OWNER_BUSY] = change_q && change_slot_q == address_decode.index;
+      end
+      default: register_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q  <= '0;
+      error_q <= 1'b0;
+    end else if (psel_i && !penable_i) begin
+      read_q  <= register_value;
+      error_q <= pwrite_i ? write_error : (address_decode.kind == R_NONE);
+    end
+  end
+
+  // WRITE CHECKS
+  assign current = register_value;
+  assign merged  = merge(current, pwdata_i, pstrb_i);
+
+  always_comb begin
+    write_error = 1'b0;
+    unique case (address_decode.kind)
+      R_NONE: write_error = 1'b1;
+      R_BASE_QUANTUM: write_error = (merged[QUANTUM_W-1:0] == '0);
+      R_WEIGHT: write_error = (merged[WEIGHT_W-1:0] == '0);
+      R_QUOTA: write_error = (merged[QUOTA_W-1:0] == '0) || (merged[QUOTA_W-1:0] > QUOTA_MAX);
+      R_KEY_OWNER: begin
+        write_error = change_q ||
+            (pstrb_i[0] && pwdata_i[OWNER_ASSIGNED] && int'(pwdata_i[PART_ID_W-1:0]) >= PARTS);
+      end
+      default: write_error = 1'b0;
+    endcase
+  end
+
+  assign prdata_o  = (access && !pwrite_i) ? read_q : '0;
+  assign pslverr_o = access && error_q;
+
+  logic  write_ok;
+  word_t bits;  // written data under the strobes, for clear and start bits
+
+  assign write_ok = write_access && !error_q;
+  assign bits = merge('0, pwdata_i, pstrb_i);
+
+  // SETTINGS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_on_alarm_q <= 1'b0;
+      quantum_q <= QUANTUM_RESET;
+      weight_q <= {PARTS{WEIGHT_RESET}};
+      quota_q <= {PARTS{QUOTA_MAX}};
+      window_q <= '0;
+    end else if (write_ok) begin
+      unique case (address_decode.kind)
+        R_CTRL: halt_on_alarm_q <= merged[0];
+        R_BASE_QUANTUM: quantum_q <= merged[QUANTUM_W-1:0];
+        R_WEIGHT: weight_q[address_decode.index[PART_ID_W-1:0]] <= merged[WEIGHT_W-1:0];
+        R_QUOTA: quota_q[address_decode.index[PART_ID_W-1:0]] <= merged[QUOTA_W-1:0];
+        R_WINDOW: begin
+          unique case (address_decode.field)
+            2'd0: begin
+              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].base[31:0]
+                  <= merged;
+            end
+            2'd1: begin
+              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window]
+                  .base[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+            end
+            2'd2: begin
+              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].limit[31:0]
+                  <= merged;
+            end
+            default: begin
+              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window]
+                  .limit[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].read
+                  <= merged[WINDOW_READ];
+              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].write
+                  <= merged[WINDOW_WRITE];
+            end
+          endcase
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign window_o = window_q;
+  assign base_quantum_o = cost_t'(quantum_q);
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_part_cfg
+    assign part_cfg_o[p].weight = weight_q[p];
+    assign part_cfg_o[p].quota  = quota_q[p];
+  end
+
+  logic entropy_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entropy_clear_q <= 1'b0;
+    end else begin
+      entropy_clear_q <= write_ok && address_decode.kind == R_ENTROPY_CLEAR && bits[0];
+    end
+  end
+
+  assign entropy_clear_o = entropy_clear_q;
+
+  // ALARM
+  // A cause raised in the same cycle as its clear stays set.
+  logic [ALARM_CAUSES-1:0] clear_cause;
+  logic [PARTS-1:0][ALARM_CAUSES-1:0] clear_part_cause;
+  logic [ALARM_CAUSES-1:0] raise_cause;
+  logic [PARTS-1:0][ALARM_CAUSES-1:0] raise_part_cause;
+
+  always_comb begin
+    clear_cause = '0;
+    clear_part_cause = '0;
+    if (write_ok && address_decode.kind == R_ALARM_CLEAR) begin
+      clear_cause = bits[ALARM_CAUSES-1:0];
+      clear_part_cause = {PARTS{bits[ALARM_CAUSES-1:0]}};
+    end
+    if (write_ok && address_decode.kind == R_ALARM_PART) begin
+      clear_part_cause = bits[PARTS*ALARM_CAUSES-1:0];
+    end
+    for (int c = 0; c < ALARM_CAUSES; c++) begin
+      raise_cause[c] = |alarm_i[c];
+      for (int p = 0; p < PARTS; p++) begin
+        raise_part_cause[p][c] = alarm_i[c][p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cause_q <= '0;
+      part_cause_q <= '0;
+    end else begin
+      cause_q <= (cause_q & ~clear_cause) | raise_cause;
+      part_cause_q <= (part_cause_q & ~clear_part_cause) | raise_part_cause;
+    end
+  end
+
+  assign alarm_o = |cause_q;
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_halt
+    assign halt_o[p] = halt_on_alarm_q && (|part_cause_q[p]);
+  end
+
+  // PARTITION RESET
+  logic [PARTS-1:0] page_clear;
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_reset
+    logic [1:0] settle_q;
+    logic start;
+
+    assign start = write_ok && address_decode.kind == R_PART_RESET && bits[p];
+    assign page_clear[p] = reset_q[p] && settle_q == RESET_SETTLE && part_idle_i[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reset_q[p] <= 1'b0;
+        reset_done_q[p] <= 1'b0;
+        settle_q <= '0;
+      end else begin
+        if (start && !reset_q[p]) begin
+          reset_q[p] <= 1'b1;
+          reset_done_q[p] <= 1'b0;
+          settle_q <= '0;
+        end else if (page_clear[p]) begin
+          reset_q[p] <= 1'b0;
+          reset_done_q[p] <= 1'b1;
+        end else begin
+          if (reset_q[p] && settle_q != RESET_SETTLE) begin
+            settle_q <= settle_q + 1'b1;
+          end
+          if (write_ok && address_decode.kind == R_PART_RESET_DONE && bits[p]) begin
+            reset_done_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign part_reset_o = reset_q;
+
+  // KEY OWNERSHIP
+  // A slot that changes hands or is released keeps its old owner until the key store has
+  // zeroized it and read it back, so the old key can never run under the new owner.
+  logic       owner_write;
+  key_owner_t owner_written;
+  key_owner_t owner_now;
+
+  assign owner_write = write_ok && address_decode.kind == R_KEY_OWNER && pstrb_i[0];
+  assign owner_written.assigned = pwdata_i[OWNER_ASSIGNED];
+  assign owner_written.owner = pwdata_i[PART_ID_W-1:0];
+  assign owner_now = owner_q[address_decode.index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+      change_q <= 1'b0;
+      change_request_q <= 1'b0;
+      change_slot_q <= '0;
+      change_owner_q <= '0;
+      change_old_q <= '0;
+    end else begin
+      if (owner_write) begin
+        if (!owner_now.assigned) begin
+          if (owner_written.assigned) begin
+            owner_q[address_decode.index] <= owner_written;
+          end
+        end else if (!owner_written.assigned || owner_written.owner != owner_now.owner) begin
+          change_q <= 1'b1;
+          change_request_q <= 1'b1;
+          change_slot_q <= address_decode.index;
+          change_owner_q <= owner_written;
+          change_old_q <= owner_now.owner;
+        end
+      end
+      if (change_request_q && owner_zero_ready_i) begin
+        change_request_q <= 1'b0;
+      end
+      if (change_q && owner_zero_rsp_i.done) begin
+        change_q <= 1'b0;
+        if (owner_zero_rsp_i.ok) begin
+          owner_q[change_slot_q] <= change_owner_q;
+        end
+      end
+    end
+  end
+
+  assign key_owner_o = owner_q;
+
+  always_comb begin
+    owner_zero_o = '0;
+    owner_zero_o.valid = change_request_q;
+    owner_zero_o.part = change_old_q;
+    owner_zero_o.first = change_slot_q;
+    owner_zero_o.length = KEY_LEN_W'(1);
+  end
+
+  // PARTITION PAGES
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, page_awprot_i, page_arprot_i, paddr_i[1:0],
+                           owner_zero_rsp_i.refused};
+
+  srg_regs_page #(
+      .CFG(CFG)
+  ) u_page (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .awvalid_i       (page_awvalid_i),
+      .awready_o       (page_awready_o),
+      .awaddr_i        (page_awaddr_i),
+      .wvalid_i        (page_wvalid_i),
+      .wready_o        (page_wready_o),
+      .wdata_i         (page_wdata_i),
+      .wstrb_i         (page_wstrb_i),
+      .bvalid_o        (page_bvalid_o),
+      .bready_i        (page_bready_i),
+      .bresp_o         (page_bresp_o),
+      .arvalid_i       (page_arvalid_i),
+      .arready_o       (page_arready_o),
+      .araddr_i        (page_araddr_i),
+      .rvalid_o        (page_rvalid_o),
+      .rready_i        (page_rready_i),
+      .rdata_o         (page_rdata_o),
+      .rresp_o         (page_rresp_o),
+      .in_reset_i      (reset_q),
+      .clear_i         (page_clear),
+      .ring_cfg_o      (ring_cfg_o),
+      .ring_state_i    (ring_state_i),
+      .ring_event_i    (ring_event_i),
+      .inflight_i      (inflight_i),
+      .resume_o        (resume_o),
+      .ovf_push_valid_i(ovf_push_valid_i),
+      .ovf_push_i      (ovf_push_i),
+      .ovf_count_o     (ovf_count_o),
+      .irq_o           (irq_o)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  key_owner_t owner_changing;
+  assign owner_changing = owner_q[change_slot_q];
+
+  a_pready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !pready_o);
+  a_apb_setup_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $past(psel_i));
+  a_apb_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && !penable_i |=> psel_i && penable_i && $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ));
+  a_apb_zero_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> pready_o);
+  a_owner_change_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    change_q && !owner_zero_rsp_i.done |=> $stable(
+      owner_changing
+  ));
+  a_owner_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    owner_zero_rsp_i.done |-> change_q && !change_request_q);
+  a_owner_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    owner_zero_o.valid && !owner_zero_ready_i |=> owner_zero_o.valid && $stable(
+      owner_zero_o
+  ));
+  for (genvar p = 0; p < PARTS; p++) begin : g_check_reset
+    a_reset_until_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(reset_q[p]) |-> reset_done_q[p]);
+    a_reset_waits_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+        reset_q[p]
+    ) |-> $past(
+        part_idle_i[p]
+    ));
+  end
+`endif
+
+endmodule

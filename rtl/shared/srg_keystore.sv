@@ -1,0 +1,537 @@
+// Key store with its slot RAM on the five-cycle frame, ownership checks, zeroization and use counts.
+module srg_keystore
+  import srg_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+) (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input frame_phase_t phase_i,
+
+    // core ports, one phase each
+    input  key_req_t [CFG.num_cores-1:0] core_req_i,
+    output key_rsp_t [CFG.num_cores-1:0] core_rsp_o,
+
+    // shared phase (key generation)
+    input  key_req_t shared_req_i,
+    output logic     shared_gnt_o,
+    output key_rsp_t shared_rsp_o,
+
+    // ownership from the management table
+    input  key_owner_t [CFG.num_key_slots-1:0] owner_i,
+    output logic       [CFG.num_key_slots-1:0] key_valid_o,
+
+    // record life
+    input key_install_t install_i,
+    input key_use_t     use_accept_i,
+    input key_use_t     use_done_i,
+
+    // validator lookup
+    input  key_lookup_req_t lookup_i,
+    output key_lookup_t     lookup_o,
+
+    // zeroization, from KEY_ZEROIZE jobs and from owner changes
+    input  key_zero_req_t job_zero_req_i,
+    output logic          job_zero_ready_o,
+    output key_zero_rsp_t job_zero_rsp_o,
+    input  key_zero_req_t owner_zero_req_i,
+    output logic          owner_zero_ready_o,
+    output key_zero_rsp_t owner_zero_rsp_o,
+
+    output alarm_vec_t alarm_o
+);
+
+  localparam int unsigned NUM_CORES = CFG.num_cores;
+  localparam int unsigned NUM_SLOTS = CFG.num_key_slots;
+  localparam int unsigned DEPTH = NUM_SLOTS * SLOT_WORDS;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned SLOT_COUNT_W = SLOT_ID_W + 1;
+
+  // Jobs validated against a lookup must be reported on use_accept_i within this many cycles
+  // of the lookup response. The zeroization waits at least as long before it trusts a zero count.
+  localparam int unsigned ACCEPT_WINDOW = 16;
+
+  typedef logic [ADDR_W-1:0] ram_addr_t;
+  typedef logic [KEY_USE_W-1:0] use_count_t;
+  typedef logic [KEY_LEN_W-1:0] length_t;
+  typedef logic [$clog2(ACCEPT_WINDOW+1)-1:0] settle_t;
+
+  typedef enum logic [2:0] {
+    ZERO_IDLE,
+    ZERO_SEEK,
+    ZERO_FIND,
+    ZERO_WAIT,
+    ZERO_WRITE,
+    ZERO_READ,
+    ZERO_DRAIN,
+    ZERO_DONE
+  } zero_state_e;
+
+  // request as it leaves the phase multiplexer
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic                   from_core;
+    logic                   from_engine;
+    frame_phase_t           phase;
+    part_id_t               part;
+    slot_id_t               slot;
+    logic [SLOT_WORD_W-1:0] word;
+    host_word_t             wdata;
+  } access_t;
+
+  // request tag while the RAM reads
+  typedef struct packed {
+    logic         valid;
+    logic         write;
+    logic         owned;
+    logic         from_core;
+    logic         from_engine;
+    frame_phase_t phase;
+  } pipe_tag_t;
+
+  // RECORD TABLE
+  logic        [  NUM_SLOTS-1:0] valid_q;
+  key_kind_e   [  NUM_SLOTS-1:0] kind_q;
+  length_t     [  NUM_SLOTS-1:0] length_q;
+  use_count_t  [  NUM_SLOTS-1:0] use_q;
+
+  // ZEROIZATION ENGINE STATE
+  zero_state_e                   state_q;
+  logic                          from_owner_q;  // the request came from an owner change
+  part_id_t                      zero_part_q;
+  slot_id_t                      zero_first_q;
+  length_t                       zero_length_q;
+  slot_id_t                      record_q;  // header slot whose use count gates the writes
+  logic                          has_record_q;
+  settle_t                       settle_q;
+  length_t                       offset_q;
+  logic        [SLOT_WORD_W-1:0] word_q;
+  logic                          refused_q;
+  logic                          mismatch_q;
+
+  logic                          record_free;
+  logic                          engine_active;
+  logic                          engine_issue;
+  logic                          engine_last;
+
+  assign record_free = !has_record_q || use_q[record_q] == '0;
+  assign engine_active = (state_q == ZERO_WRITE) || (state_q == ZERO_READ);
+  assign engine_issue = engine_active && (phase_i == FRAME_SHARED_PHASE) && !refused_q;
+  assign engine_last = (word_q == SLOT_WORD_W'(SLOT_WORDS - 1)) && (offset_q == zero_length_q - 1);
+
+  // PHASE MULTIPLEXER
+  access_t  access;
+  slot_id_t engine_slot;
+
+  assign engine_slot  = zero_first_q + slot_id_t'(offset_q);
+  assign shared_gnt_o = rst_ni && (phase_i == FRAME_SHARED_PHASE) && !engine_active;
+
+  always_comb begin
+    access = '0;
+    access.phase = phase_i;
+    if (engine_issue) begin
+      access.valid = 1'b1;
+      access.from_engine = 1'b1;
+      access.write = (state_q == ZERO_WRITE);
+      access.part = zero_part_q;
+      access.slot = engine_slot;
+      access.word = word_q;
+      access.wdata = '0;
+    end else if (phase_i == FRAME_SHARED_PHASE) begin
+      access.valid = shared_req_i.valid && shared_gnt_o;
+      access.write = shared_req_i.write;
+      access.part  = shared_req_i.part;
+      access.slot  = shared_req_i.slot;
+      access.word  = shared_req_i.word;
+      access.wdata = shared_req_i.wdata;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (int'(phase_i) == c) begin
+          access.valid = core_req_i[c].valid;
+          access.from_core = 1'b1;
+          access.write = core_req_i[c].write;
+          access.part = core_req_i[c].part;
+          access.slot = core_req_i[c].slot;
+          access.word = core_req_i[c].word;
+          access.wdata = core_req_i[c].wdata;
+        end
+      end
+    end
+  end
+
+  // RAM PIPELINE
+  // Request in cycle t, ownership check and RAM access in t+1, data in t+2, registered response
+  // in t+3. The check sits in the cycle of the write, so an owner change can never fall between.
+  access_t stage1_q;
+  logic    stage1_owned;
+  pipe_tag_t    stage2_q;
+  host_word_t ram_rdata;
+  logic ram_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_q <= '0;
+      stage2_q <= '0;
+    end else begin
+      stage1_q <= access;
+      stage2_q.valid <= stage1_q.valid;
+      stage2_q.write <= stage1_q.write;
+      stage2_q.owned <= stage1_owned;
+      stage2_q.from_core <= stage1_q.from_core;
+      stage2_q.from_engine <= stage1_q.from_engine;
+      stage2_q.phase <= stage1_q.phase;
+    end
+  end
+
+  assign stage1_owned = owner_i[stage1_q.slot].assigned &&
+      (owner_i[stage1_q.slot].owner == stage1_q.part);
+  assign ram_enable = stage1_q.valid && stage1_owned;
+
+  srg_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(HOST_WORD_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_enable),
+      .we_i   (stage1_q.write),
+      .addr_i (ram_addr_t'({stage1_q.slot, stage1_q.word})),
+      .wdata_i(stage1_q.wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  key_rsp_t     response_q;
+  frame_phase_t response_phase_q;
+  logic         response_core_q;
+  logic         response_engine_q;
+  logic         response_shared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_q <= '0;
+      response_phase_q <= '0;
+      response_core_q <= 1'b0;
+      response_engine_q <= 1'b0;
+      response_shared_q <= 1'b0;
+    end else begin
+      response_q.valid  <= stage2_q.valid;
+      response_q.error  <= stage2_q.valid && !stage2_q.owned;
+      response_q.rdata  <= (stage2_q.valid && stage2_q.owned && !stage2_q.write) ? ram_rdata : '0;
+      response_phase_q  <= stage2_q.phase;
+      response_core_q   <= stage2_q.valid && stage2_q.from_core;
+      response_engine_q <= stage2_q.valid && stage2_q.from_engine;
+      response_shared_q <= stage2_q.valid && !stage2_q.from_core && !stage2_q.from_engine;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_rsp
+    assign core_rsp_o[c] = (response_core_q && int'(response_phase_q) == c) ? response_q : '0;
+  end
+  assign shared_rsp_o = response_shared_q ? response_q : '0;
+
+  // ALARMS
+  alarm_vec_t alarm_q;
+  logic zero_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alarm_q <= '0;
+    end else begin
+      alarm_q <= '0;
+      if (stage1_q.valid && stage1_q.from_core && !stage1_owned) begin
+        alarm_q[ALARM_OWNER][stage1_q.part] <= 1'b1;
+      end
+      if (zero_done && mismatch_q) begin
+        alarm_q[ALARM_ZEROIZE][zero_part_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign alarm_o = alarm_q;
+
+  // COVERING RECORD
+  // An owner change names any slot. The record that holds it starts at the nearest valid header
+  // at or below the slot. The search takes two cycles (target, then header), so the engine spends
+  // ZERO_SEEK on it. While the engine is busy elsewhere the search follows an owner change that
+  // still waits, so its record reads busy two cycles after the request.
+  logic     engine_searching;
+  slot_id_t cover_target_q;
+  logic     cover_request_q;  // the target belongs to a waiting owner change
+  logic     cover_found;
+  slot_id_t cover_header;
+  logic     cover_found_q;
+  slot_id_t cover_header_q;
+  slot_id_t cover_slot_q;  // the target the header was found for
+  logic     cover_pending_q;
+  logic     cover_holds;
+  logic     owner_waiting;
+
+  assign engine_searching = (state_q == ZERO_SEEK) || (state_q == ZERO_FIND);
+
+  always_comb begin
+    cover_found  = 1'b0;
+    cover_header = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (valid_q[s] && slot_id_t'(s) <= cover_target_q) begin
+        cover_found  = 1'b1;
+        cover_header = slot_id_t'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_target_q <= '0;
+      cover_request_q <= 1'b0;
+      cover_found_q <= 1'b0;
+      cover_header_q <= '0;
+      cover_slot_q <= '0;
+      cover_pending_q <= 1'b0;
+    end else begin
+      cover_target_q <= engine_searching ? zero_first_q : owner_zero_req_i.first;
+      cover_request_q <= !engine_searching && owner_zero_req_i.valid;
+      cover_found_q <= cover_found;
+      cover_header_q <= cover_header;
+      cover_slot_q <= cover_target_q;
+      cover_pending_q <= cover_request_q;
+    end
+  end
+
+  assign cover_holds = cover_found_q &&
+      ({1'b0, cover_header_q} + SLOT_COUNT_W'(length_q[cover_header_q]) > {1'b0, cover_slot_q});
+  assign owner_waiting = cover_pending_q && owner_zero_req_i.valid && !owner_zero_ready_o &&
+      cover_holds;
+
+  // ZEROIZATION ENGINE
+  logic accept_owner;
+  logic accept_job;
+  logic range_bad;
+
+  assign owner_zero_ready_o = rst_ni && (state_q == ZERO_IDLE);
+  assign job_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && !owner_zero_req_i.valid;
+  assign accept_owner = owner_zero_req_i.valid && owner_zero_ready_o;
+  assign accept_job = job_zero_req_i.valid && job_zero_ready_o;
+  assign range_bad = ({1'b0, zero_first_q} + SLOT_COUNT_W'(zero_length_q) > SLOT_COUNT_W'(NUM_SLOTS))
+      || (zero_length_q == '0);
+  assign zero_done = (state_q == ZERO_DONE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ZERO_IDLE;
+      from_owner_q <= 1'b0;
+      zero_part_q <= '0;
+      zero_first_q <= '0;
+      zero_length_q <= '0;
+      record_q <= '0;
+      has_record_q <= 1'b0;
+      settle_q <= '0;
+      offset_q <= '0;
+      word_q <= '0;
+      refused_q <= 1'b0;
+      mismatch_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        ZERO_IDLE: begin
+          if (accept_owner || accept_job) begin
+            from_owner_q <= accept_owner;
+            zero_part_q <= accept_owner ? owner_zero_req_i.part : job_zero_req_i.part;
+            zero_first_q <= accept_owner ? owner_zero_req_i.first : job_zero_req_i.first;
+            zero_length_q <= accept_owner ? owner_zero_req_i.length : job_zero_req_i.length;
+            offset_q <= '0;
+            word_q <= '0;
+            refused_q <= 1'b0;
+            mismatch_q <= 1'b0;
+            state_q <= ZERO_SEEK;
+          end
+        end
+
+        ZERO_SEEK: begin
+          state_q <= ZERO_FIND;
+        end
+
+        ZERO_FIND: begin
+          settle_q <= '0;
+          if (range_bad) begin
+            refused_q <= 1'b1;
+            state_q   <= ZERO_DONE;
+          end else if (from_owner_q) begin
+            record_q <= cover_header_q;
+            has_record_q <= cover_holds;
+            state_q <= ZERO_WAIT;
+          end else begin
+            record_q <= zero_first_q;
+            has_record_q <= 1'b1;
+            state_q <= ZERO_WAIT;
+          end
+        end
+
+        ZERO_WAIT: begin
+          if (settle_q != settle_t'(ACCEPT_WINDOW)) begin
+            settle_q <= settle_q + 1'b1;
+          end else if (record_free) begin
+            state_q <= ZERO_WRITE;
+          end
+        end
+
+        ZERO_WRITE, ZERO_READ: begin
+          if (engine_issue) begin
+            word_q <= word_q + 1'b1;
+            if (word_q == SLOT_WORD_W'(SLOT_WORDS - 1)) begin
+              offset_q <= offset_q + 1'b1;
+            end
+            if (engine_last) begin
+              offset_q <= '0;
+              word_q   <= '0;
+              state_q  <= (state_q == ZERO_WRITE) ? ZERO_READ : ZERO_DRAIN;
+            end
+          end else if (refused_q) begin
+            state_q <= ZERO_DONE;
+          end
+          if (response_engine_q) begin
+            refused_q  <= refused_q || response_q.error;
+            mismatch_q <= mismatch_q || (response_q.rdata != '0);
+          end
+        end
+
+        ZERO_DRAIN: begin
+          if (response_engine_q) begin
+            refused_q <= refused_q || response_q.error;
+            mismatch_q <= mismatch_q || (response_q.rdata != '0);
+            state_q <= ZERO_DONE;
+          end
+        end
+
+        ZERO_DONE: begin
+          state_q <= ZERO_IDLE;
+        end
+
+        default: state_q <= ZERO_IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    owner_zero_rsp_o = '0;
+    job_zero_rsp_o   = '0;
+    if (zero_done) begin
+      if (from_owner_q) begin
+        owner_zero_rsp_o.done = 1'b1;
+        owner_zero_rsp_o.ok = !mismatch_q && !refused_q;
+        owner_zero_rsp_o.refused = refused_q;
+      end else begin
+        job_zero_rsp_o.done = 1'b1;
+        job_zero_rsp_o.ok = !mismatch_q && !refused_q;
+        job_zero_rsp_o.refused = refused_q;
+      end
+    end
+  end
+
+  // RECORD TABLE UPDATE
+  logic install_ok;
+
+  assign install_ok = install_i.valid && owner_i[install_i.slot].assigned &&
+      (owner_i[install_i.slot].owner == install_i.part) &&
+      !(state_q != ZERO_IDLE && has_record_q && record_q == install_i.slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      use_q   <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        use_q[s] <= use_q[s]
+            + use_count_t'(use_accept_i.valid && use_accept_i.slot == slot_id_t'(s))
+            - use_count_t'(use_done_i.valid && use_done_i.slot == slot_id_t'(s));
+      end
+      if (install_ok) begin
+        valid_q[install_i.slot] <= 1'b1;
+      end
+      if (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad)) begin
+        valid_q[from_owner_q?cover_header_q : zero_first_q] <= 1'b0;
+      end
+      if (engine_issue && state_q == ZERO_WRITE && word_q == '0) begin
+        valid_q[engine_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_ok) begin
+      kind_q[install_i.slot]   <= install_i.kind;
+      length_q[install_i.slot] <= install_i.length;
+    end
+  end
+
+  assign key_valid_o = valid_q;
+
+  // LOOKUP
+  key_lookup_t lookup_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q <= '0;
+    end else if (lookup_i.valid) begin
+      lookup_q.owned <= owner_i[lookup_i.slot].assigned &&
+          (owner_i[lookup_i.slot].owner == lookup_i.part);
+      lookup_q.valid <= valid_q[lookup_i.slot];
+      lookup_q.busy <= engine_searching ||
+          (state_q != ZERO_IDLE && has_record_q && record_q == lookup_i.slot) ||
+          (owner_waiting && cover_header_q == lookup_i.slot);
+      lookup_q.kind <= valid_q[lookup_i.slot] ? kind_q[lookup_i.slot] : KEY_KIND_NONE;
+      lookup_q.length <= valid_q[lookup_i.slot] ? length_q[lookup_i.slot] : '0;
+    end
+  end
+
+  assign lookup_o = lookup_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_check_core
+    a_core_own_phase :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_req_i[c].valid |-> int'(phase_i) == c);
+    a_core_rsp_latency :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_req_i[c].valid |-> ##KEY_RSP_LATENCY core_rsp_o[c].valid);
+  end
+  a_write_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_enable && stage1_q.write |->
+      owner_i[stage1_q.slot].assigned && owner_i[stage1_q.slot].owner == stage1_q.part);
+  a_refused_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    response_q.error |-> response_q.rdata == '0);
+  a_engine_writes_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access.from_engine |-> access.wdata == '0);
+  a_engine_after_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == ZERO_WAIT ##1 state_q == ZERO_WRITE |-> $past(
+      record_free
+  ));
+  a_use_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    use_accept_i.valid && !(use_done_i.valid && use_done_i.slot == use_accept_i.slot)
+      |-> use_q[use_accept_i.slot] != '1);
+  a_use_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    use_done_i.valid && !(use_accept_i.valid && use_done_i.slot == use_accept_i.slot)
+      |-> use_q[use_done_i.slot] != '0);
+  a_job_zero_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_zero_req_i.valid && !job_zero_ready_o |=> job_zero_req_i.valid &&
+      $stable(
+      job_zero_req_i
+  ));
+  a_owner_zero_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    owner_zero_req_i.valid && !owner_zero_ready_o |=> owner_zero_req_i.valid &&
+      $stable(
+      owner_zero_req_i
+  ));
+  a_shared_on_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shared_gnt_o |-> phase_i == FRAME_SHARED_PHASE);
+`endif
+
+endmodule
