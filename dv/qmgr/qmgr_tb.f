@@ -1,0 +1,3 @@
+-f rtl/host/qmgr.f
+rtl/common/srg_ram_1r1w.sv
+dv/qmgr/tb_qmgr.sv

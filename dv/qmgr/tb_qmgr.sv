@@ -1,0 +1,1410 @@
+// Queue manager testbench: AXI4 memory, host rings and stub neighbours.
+module tb_qmgr
+  import srg_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+);
+
+  localparam int unsigned NP = CFG.num_partitions;
+  localparam int unsigned NC = CFG.num_cores;
+  // partitions the scenarios use, folded onto the build's partitions
+  localparam int PARTS = (NP < 4) ? NP : 4;
+  localparam int PA = 0;
+  localparam int PB = 1 % PARTS;
+  localparam int PC = 2 % PARTS;
+  localparam int PD = 3 % PARTS;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned STAGE_LATENCY = 2;
+  localparam int unsigned FETCH_LATENCY = 2;
+  localparam int unsigned RING_LOG2 = 5;
+  localparam int unsigned KEY_SLOTS_PER_PART = 32;
+  localparam int unsigned RSA512_RECORD = 14;
+
+  // MEMORY MAP
+  // Partition p owns 1 MiB from (p + 1) << 28. Inside it: submission ring at 0, completion ring
+  // at 0x1000, operands from 0x10000, results from 0x80000, a read-error page at 0xF0000 and a
+  // write-error page at 0xF1000. 0x200000 lies outside every window.
+  localparam logic [39:0] SQ_OFFSET = 40'h0_0000;
+  localparam logic [39:0] CQ_OFFSET = 40'h0_1000;
+  localparam logic [39:0] OPND_OFFSET = 40'h1_0000;
+  localparam logic [39:0] RESULT_OFFSET = 40'h8_0000;
+  localparam logic [39:0] READ_ERROR_PAGE = 40'hF_0000;
+  localparam logic [39:0] WRITE_ERROR_PAGE = 40'hF_1000;
+  localparam logic [39:0] OUTSIDE = 40'h20_0000;
+  localparam logic [39:0] WINDOW_SIZE = 40'h10_0000;
+
+  function automatic logic [39:0] region(int p);
+    return 40'(p + 1) << 28;
+  endfunction
+
+  function automatic int owner_of(logic [39:0] addr);
+    return int'(addr >> 28) - 1;
+  endfunction
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int errors = 0;
+  int unsigned cycle = 0;
+  bit debug = 1'b0;
+
+  initial debug = $test$plusargs("debug");
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("qmgr: watchdog after %0d cycles", cycle);
+      $fatal(1, "qmgr: FAIL");
+    end
+  end
+
+  task automatic fail(string message);
+    errors++;
+    $display("qmgr: ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  // DUT PORTS
+  window_t         [NP-1:0][CFG.num_windows-1:0] windows;
+  part_cfg_t       [NP-1:0]                      part_cfg;
+  ring_cfg_t       [NP-1:0]                      ring_cfg;
+  logic            [NP-1:0]                      resume;
+  logic            [NP-1:0]                      part_reset;
+  logic            [NP-1:0][        QUOTA_W-1:0] ovf_count;
+  ring_state_t     [NP-1:0]                      ring_state;
+  ring_event_t     [NP-1:0]                      ring_event;
+  logic                                          ovf_push_valid;
+  logic                                          ovf_push_ready;
+  ovf_push_t                                     ovf_push;
+  logic            [NP-1:0]                      part_idle;
+  logic            [NP-1:0][        QUOTA_W-1:0] part_inflight;
+  key_lookup_req_t                               key_lookup_req;
+  key_lookup_t                                   key_lookup;
+  key_use_t                                      key_accept;
+  key_use_t                                      key_done;
+  key_zero_req_t                                 key_zero_req;
+  logic                                          key_zero_ready;
+  key_zero_rsp_t                                 key_zero_rsp;
+  logic                                          job_valid;
+  logic                                          job_ready;
+  job_t                                          job;
+  frame_phase_t                                  frame_phase;
+  stage_req_t      [NC-1:0]                      stage_req;
+  stage_rsp_t      [NC-1:0]                      stage_rsp;
+  logic                                          result_valid;
+  logic                                          result_ready;
+  result_t                                       result;
+  out_req_t                                      slot_read;
+  core_id_t                                      slot_read_core;
+  logic                                          slot_read_slot;
+  host_word_t                                    slot_read_data;
+  logic                                          slot_release_valid;
+  core_id_t                                      slot_release_core;
+  logic                                          slot_release_slot;
+
+  logic                                          awvalid;
+  logic                                          awready;
+  logic            [   3:0]                      awid;
+  logic            [  39:0]                      awaddr;
+  logic            [   7:0]                      awlen;
+  logic            [   2:0]                      awsize;
+  logic            [   1:0]                      awburst;
+  logic            [   3:0]                      awcache;
+  logic            [   2:0]                      awprot;
+  logic                                          wvalid;
+  logic                                          wready;
+  logic            [  63:0]                      wdata;
+  logic            [   7:0]                      wstrb;
+  logic                                          wlast;
+  logic                                          bvalid;
+  logic                                          bready;
+  logic            [   3:0]                      bid;
+  logic            [   1:0]                      bresp;
+  logic                                          arvalid;
+  logic                                          arready;
+  logic            [   3:0]                      arid;
+  logic            [  39:0]                      araddr;
+  logic            [   7:0]                      arlen;
+  logic            [   2:0]                      arsize;
+  logic            [   1:0]                      arburst;
+  logic            [   3:0]                      arcache;
+  logic            [   2:0]                      arprot;
+  logic                                          rvalid;
+  logic                                          rready;
+  logic            [   3:0]                      rid;
+  logic            [  63:0]                      rdata;
+  logic            [   1:0]                      rresp;
+  logic                                          rlast;
+
+  srg_qmgr #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .windows_i           (windows),
+      .part_cfg_i          (part_cfg),
+      .ring_cfg_i          (ring_cfg),
+      .resume_i            (resume),
+      .part_reset_i        (part_reset),
+      .ovf_count_i         (ovf_count),
+      .ring_state_o        (ring_state),
+      .ring_event_o        (ring_event),
+      .ovf_push_valid_o    (ovf_push_valid),
+      .ovf_push_ready_i    (ovf_push_ready),
+      .ovf_push_o          (ovf_push),
+      .part_idle_o         (part_idle),
+      .part_inflight_o     (part_inflight),
+      .key_lookup_o        (key_lookup_req),
+      .key_lookup_i        (key_lookup),
+      .key_accept_o        (key_accept),
+      .key_done_o          (key_done),
+      .key_zero_req_o      (key_zero_req),
+      .key_zero_ready_i    (key_zero_ready),
+      .key_zero_rsp_i      (key_zero_rsp),
+      .job_valid_o         (job_valid),
+      .job_ready_i         (job_ready),
+      .job_o               (job),
+      .frame_phase_i       (frame_phase),
+      .stage_req_i         (stage_req),
+      .stage_rsp_o         (stage_rsp),
+      .result_valid_i      (result_valid),
+      .result_ready_o      (result_ready),
+      .result_i            (result),
+      .slot_read_o         (slot_read),
+      .slot_read_core_o    (slot_read_core),
+      .slot_read_slot_o    (slot_read_slot),
+      .slot_read_data_i    (slot_read_data),
+      .slot_release_valid_o(slot_release_valid),
+      .slot_release_core_o (slot_release_core),
+      .slot_release_slot_o (slot_release_slot),
+      .m_axi_awvalid_o     (awvalid),
+      .m_axi_awready_i     (awready),
+      .m_axi_awid_o        (awid),
+      .m_axi_awaddr_o      (awaddr),
+      .m_axi_awlen_o       (awlen),
+      .m_axi_awsize_o      (awsize),
+      .m_axi_awburst_o     (awburst),
+      .m_axi_awcache_o     (awcache),
+      .m_axi_awprot_o      (awprot),
+      .m_axi_wvalid_o      (wvalid),
+      .m_axi_wready_i      (wready),
+      .m_axi_wdata_o       (wdata),
+      .m_axi_wstrb_o       (wstrb),
+      .m_axi_wlast_o       (wlast),
+      .m_axi_bvalid_i      (bvalid),
+      .m_axi_bready_o      (bready),
+      .m_axi_bid_i         (bid),
+      .m_axi_bresp_i       (bresp),
+      .m_axi_arvalid_o     (arvalid),
+      .m_axi_arready_i     (arready),
+      .m_axi_arid_o        (arid),
+      .m_axi_araddr_o      (araddr),
+      .m_axi_arlen_o       (arlen),
+      .m_axi_arsize_o      (arsize),
+      .m_axi_arburst_o     (arburst),
+      .m_axi_arcache_o     (arcache),
+      .m_axi_arprot_o      (arprot),
+      .m_axi_rvalid_i      (rvalid),
+      .m_axi_rready_o      (rready),
+      .m_axi_rid_i         (rid),
+      .m_axi_rdata_i       (rdata),
+      .m_axi_rresp_i       (rresp),
+      .m_axi_rlast_i       (rlast)
+  );
+
+  // FRAME
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frame_phase <= '0;
+    else frame_phase <= (frame_phase == 3'(FRAME_LEN - 1)) ? '0 : frame_phase + 1'b1;
+  end
+
+  // HOST MEMORY
+  logic [63:0] memory          [logic [36:0]];
+  bit          read_error_once [logic [39:0]];  // word addresses whose next read fails
+  bit          write_error_once[logic [39:0]];  // word addresses whose next write fails
+
+  function automatic logic [63:0] mem_read(logic [39:0] addr);
+    if (memory.exists(addr[39:3])) return memory[addr[39:3]];
+    return {24'hDEAD00, addr};
+  endfunction
+
+  task automatic mem_write(logic [39:0] addr, logic [63:0] data);
+    memory[addr[39:3]] = data;
+  endtask
+
+  function automatic bit in_page(logic [39:0] addr, logic [39:0] page);
+    return (addr[27:12] == page[27:12]);
+  endfunction
+
+  // AXI4 MEMORY MODEL
+  // Random ready, random latency, bursts of different IDs interleaved, errors by address.
+  typedef struct {
+    logic [3:0]  id;
+    logic [39:0] addr;
+    int          beats;
+    int          sent;
+    int unsigned due;
+  } read_burst_t;
+
+  typedef struct {
+    logic [39:0] addr;
+    int          beats;
+    int          got;
+    bit          error;
+  } write_burst_t;
+
+  typedef struct {
+    int unsigned due;
+    logic [1:0]  resp;
+    logic [39:0] addr;
+  } bresp_t;
+
+  read_burst_t  reads                     [$];
+  write_burst_t writes                    [$];
+  bresp_t       bqueue                    [$];
+  int           outstanding_reads = 0;
+  int           max_outstanding_reads = 0;
+  bit           hold_wready = 1'b0;
+  int           ready_percent = 70;
+
+  // owner partition's windows, checked at every address handshake
+  task automatic check_burst(string kind, logic [39:0] addr, logic [7:0] len, bit write);
+    logic [39:0] last;
+    int p;
+    bit ok;
+    last = addr + ((40'(len) + 1) << 3) - 1;
+    if (addr[39:12] != last[39:12]) fail($sformatf("%s burst at %h crosses 4 KiB", kind, addr));
+    p  = owner_of(addr);
+    ok = 1'b0;
+    if (p >= 0 && p < NP) begin
+      for (int w = 0; w < CFG.num_windows; w++) begin
+        if ((write ? windows[p][w].write : windows[p][w].read) && addr >= windows[p][w].base
+            && last <= windows[p][w].limit)
+          ok = 1'b1;
+      end
+    end
+    if (!ok) fail($sformatf("%s burst at %h outside the windows", kind, addr));
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+      rid <= '0;
+      rdata <= '0;
+      rresp <= '0;
+      rlast <= 1'b0;
+      bid <= '0;
+      bresp <= '0;
+      reads.delete();
+      writes.delete();
+      bqueue.delete();
+      outstanding_reads = 0;
+    end else begin
+      if (debug) begin
+        if (arvalid && arready) $display("%0d AR %0d %h %0d", cycle, arid, araddr, arlen);
+        if (rvalid && rready) $display("%0d R %0d last %0d", cycle, rid, rlast);
+        if (awvalid && awready) $display("%0d AW %h %0d", cycle, awaddr, awlen);
+        if (wvalid && wready) $display("%0d W %h %h %0d", cycle, wdata, wstrb, wlast);
+        if (bvalid && bready) $display("%0d B %0d", cycle, bresp);
+      end
+
+      // address channels
+      if (arvalid && arready) begin
+        check_burst("read", araddr, arlen, 1'b0);
+        if (arsize != 3'd3 || arburst != 2'b01) fail("read burst not INCR of 8 bytes");
+        foreach (reads[i]) if (reads[i].id == arid) fail("read ID reused while outstanding");
+        reads.push_back('{id: arid, addr: araddr, beats: int'(arlen) + 1, sent: 0,
+                        due: cycle + 2 + ($urandom % 24)});
+        outstanding_reads++;
+        if (outstanding_reads > max_outstanding_reads) max_outstanding_reads = outstanding_reads;
+        if (outstanding_reads > 16) fail("more than 16 reads outstanding");
+      end
+      if (awvalid && awready) begin
+        check_burst("write", awaddr, awlen, 1'b1);
+        if (awsize != 3'd3 || awburst != 2'b01) fail("write burst not INCR of 8 bytes");
+        writes.push_back('{addr: awaddr, beats: int'(awlen) + 1, got: 0, error: 1'b0});
+        note_write_burst(awaddr, awlen);
+      end
+      arready <= ($urandom % 100) < ready_percent;
+      awready <= ($urandom % 100) < ready_percent;
+
+      // write data
+      if (wvalid && wready) begin
+        if (writes.size() == 0) begin
+          fail("write data before its address");
+        end else begin
+          logic [39:0] addr;
+          addr = writes[0].addr + 40'(writes[0].got * 8);
+          note_write_beat(addr, wdata, wstrb);
+          if (wstrb != '0) begin
+            logic [63:0] old;
+            old = mem_read(addr);
+            for (int b = 0; b < 8; b++) if (wstrb[b]) old[8*b+:8] = wdata[8*b+:8];
+            mem_write(addr, old);
+          end
+          if (in_page(addr, WRITE_ERROR_PAGE) || write_error_once.exists(addr)) begin
+            writes[0].error = 1'b1;
+            write_error_once.delete(addr);
+          end
+          writes[0].got++;
+          if (wlast != (writes[0].got == writes[0].beats)) fail("WLAST misplaced");
+          if (writes[0].got == writes[0].beats) begin
+            bqueue.push_back('{due: cycle + 1 + ($urandom % 16),
+                             resp: writes[0].error ? 2'b10 : 2'b00, addr: writes[0].addr});
+            void'(writes.pop_front());
+          end
+        end
+      end
+      wready <= !hold_wready && (($urandom % 100) < ready_percent);
+
+      // write responses, in order
+      if (bvalid && bready) begin
+        note_write_response(bqueue[0].addr, bresp);
+        void'(bqueue.pop_front());
+        bvalid <= 1'b0;
+      end else if (!bvalid && bqueue.size() > 0 && bqueue[0].due <= cycle) begin
+        bvalid <= 1'b1;
+        bid <= '0;
+        bresp <= bqueue[0].resp;
+      end
+
+      // read data, a random burst that is due each beat
+      if (rvalid && rready) begin
+        rvalid <= 1'b0;
+        for (int i = 0; i < reads.size(); i++) begin
+          if (reads[i].id == rid) begin
+            reads[i].sent++;
+            if (reads[i].sent == reads[i].beats) begin
+              reads.delete(i);
+              outstanding_reads--;
+            end
+            break;
+          end
+        end
+      end else if (!rvalid && reads.size() > 0 && ($urandom % 100) < 80) begin
+        int candidates[$];
+        candidates.delete();
+        foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
+        if (candidates.size() > 0) begin
+          int i;
+          logic [39:0] addr;
+          i = candidates[$urandom%candidates.size()];
+          addr = reads[i].addr + 40'(reads[i].sent * 8);
+          rvalid <= 1'b1;
+          rid <= reads[i].id;
+          rdata <= mem_read(addr);
+          rlast <= (reads[i].sent + 1 == reads[i].beats);
+          rresp <= 2'b00;
+          if (in_page(addr, READ_ERROR_PAGE) || read_error_once.exists(addr)) begin
+            rresp <= 2'b10;
+            read_error_once.delete(addr);
+          end
+        end
+      end
+    end
+  end
+
+  // RESULT WRITE TRACKING
+  // Result words map to the tag of their job, so a completion record can be checked against
+  // the write responses of its own data.
+  int unsigned result_owner[logic [36:0]];
+  int data_pending[int unsigned];
+  int unsigned write_owner[$];  // tag of each write burst in flight, 0 for others
+  int reset_part = -1;  // partition under reset
+  int unsigned reset_cycle = 0;
+  int reset_beats_nonzero = 0;
+
+  task automatic note_write_burst(logic [39:0] addr, logic [7:0] len);
+    int unsigned tag;
+    tag = result_owner.exists(addr[39:3]) ? result_owner[addr[39:3]] : 0;
+    write_owner.push_back(tag);
+    if (tag != 0) begin
+      if (!data_pending.exists(tag)) data_pending[tag] = 0;
+      data_pending[tag]++;
+    end
+  endtask
+
+  task automatic note_write_beat(logic [39:0] addr, logic [63:0] data, logic [7:0] strb);
+    int p;
+    p = owner_of(addr);
+    // a completion record, first word
+    if (addr >= region(
+            p
+        ) + CQ_OFFSET && addr < region(
+            p
+        ) + CQ_OFFSET + 40'h1000 && addr[3] == 1'b0 && strb != '0) begin
+      int unsigned tag;
+      tag = data[31:0];
+      if (data_pending.exists(tag) && data_pending[tag] != 0) begin
+        fail($sformatf("record of tag %h written before its data responses", tag));
+      end
+    end
+    if (p == reset_part && cycle > reset_cycle + 2 && strb != '0) reset_beats_nonzero++;
+  endtask
+
+  task automatic note_write_response(logic [39:0] addr, logic [1:0] resp);
+    int unsigned tag;
+    tag = write_owner.pop_front();
+    if (tag != 0) data_pending[tag]--;
+  endtask
+
+  // RING REGISTERS
+  bit               ring_enable [NP];
+  logic      [39:0] sq_base     [NP];
+  ring_idx_t        doorbell    [NP];
+  ring_idx_t        host_cq_head[NP];
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      ring_cfg[p] = '{
+          enable: ring_enable[p],
+          sq_base: sq_base[p],
+          sq_log2: 4'(RING_LOG2),
+          sq_tail: doorbell[p],
+          cq_base: region(p) + CQ_OFFSET,
+          cq_log2: 4'(RING_LOG2),
+          cq_head: host_cq_head[p]
+      };
+    end
+  end
+
+  // JOBS
+  typedef enum {
+    K_OK,
+    K_BAD_OPCODE,
+    K_BAD_FIELD,
+    K_BAD_SIZE,
+    K_KEY_SLOT,
+    K_WINDOW,
+    K_READ_ERROR,
+    K_WRITE_ERROR,
+    K_UNSUPPORTED,
+    K_DESC_READ_ERROR
+  } kind_e;
+
+  typedef struct {
+    int          part;
+    int unsigned tag;
+    opcode_e     opcode;
+    int          size;
+    int          exp_bits;
+    status_e     status;
+    logic [39:0] src[3];
+    int          words[3];
+    logic [39:0] dst;
+    int          dst_words;
+    logic [7:0]  result;
+    logic [47:0] charged;
+    bit          done;
+    bit          lost;       // partition reset, no record expected
+  } job_info_t;
+
+  job_info_t          jobs         [int unsigned];
+  logic        [39:0] next_opnd    [NP];
+  logic        [39:0] next_result  [NP];
+  int                 sq_tail      [NP];
+  int                 cq_head      [NP];
+  int                 submitted    [NP];
+  int                 blank_records[NP]           [status_e];  // records expected with tag 0
+  int                 seen_blank   [NP]           [status_e];
+  int                 records      [NP];
+  int unsigned        tag_seq = 1;
+  int                 key_uses     [int];
+
+  task automatic expect_blank(int p, status_e status);
+    if (blank_records[p].exists(status)) blank_records[p][status]++;
+    else blank_records[p][status] = 1;
+  endtask
+
+  function automatic int unsigned charge_of(int unsigned tag);
+    return tag * 3 + 5;
+  endfunction
+
+  function automatic logic [63:0] result_word(int unsigned tag, logic [63:0] input_word, int i);
+    return input_word ^ {32'(tag), 32'(i)} ^ 64'hA5A5_0000_5A5A_0000;
+  endfunction
+
+  task automatic place_operand(int p, int words, bit cross_page, output logic [39:0] addr);
+    if (cross_page) begin
+      // start four words before a page end so the reads split
+      next_opnd[p] = ((next_opnd[p] + 40'h1000) & ~40'hFFF) - 40'h20;
+    end
+    addr = next_opnd[p];
+    next_opnd[p] += 40'(words * 8 + 8);
+  endtask
+
+  task automatic build_job(int p, opcode_e opcode, int size, kind_e kind, bit cross_page,
+                           output int unsigned tag);
+    job_info_t info;
+    logic [63:0] words[8];
+    int slot;
+    bit public_flag;
+    tag = {8'(p + 1), 24'(tag_seq)};
+    tag_seq++;
+    info = '{
+        part: p,
+        tag: tag,
+        opcode: opcode,
+        size: size,
+        exp_bits: 0,
+        status: ST_OK,
+        src: '{default: '0},
+        words: '{default: 0},
+        dst: '0,
+        dst_words: 0,
+        result: '0,
+        charged: '0,
+        done: 1'b0,
+        lost: 1'b0
+    };
+    info.tag = tag;
+    info.opcode = opcode;
+    info.size = size;
+    info.status = ST_OK;
+    slot = p * KEY_SLOTS_PER_PART;
+    public_flag = (opcode == OP_RSA_MODEXP || opcode == OP_RSA_MR_ROUND);
+    info.exp_bits = (opcode == OP_RSA_MODEXP) ? size / 2 + 3 : 0;
+
+    case (opcode)
+      OP_RSA_MODEXP: begin
+        info.words = '{size / 64, (info.exp_bits + 63) / 64, size / 64};
+        info.dst_words = size / 64;
+      end
+      OP_RSA_MR_ROUND: info.words = '{size / 64, size / 64, 0};
+      OP_RSA_CRT_SIGN: begin
+        info.words = '{size / 64, 0, 0};
+        info.dst_words = size / 64;
+      end
+      default: info.words = '{0, 0, 0};
+    endcase
+
+    for (int s = 0; s < 3; s++) begin
+      if (info.words[s] != 0) begin
+        place_operand(p, info.words[s], cross_page && s == 0, info.src[s]);
+        for (int i = 0; i < info.words[s]; i++) begin
+          logic [63:0] value;
+          value = {$urandom, $urandom};
+          if (s == 0 && i == 0) value = {32'h5EED_0000, 32'(tag)};
+          mem_write(info.src[s] + 40'(i * 8), value);
+        end
+      end
+    end
+    if (info.dst_words != 0) begin
+      info.dst = next_result[p];
+      if (cross_page) info.dst = ((info.dst + 40'h1000) & ~40'hFFF) - 40'h18;
+      next_result[p] = info.dst + 40'(info.dst_words * 8 + 8);
+      for (int i = 0; i < info.dst_words; i++) begin
+        mem_write(info.dst + 40'(i * 8), 64'hFEED_FACE_0000_0000 | 64'(i));
+        result_owner[37'((info.dst+40'(i*8))>>3)] = tag;
+      end
+    end
+
+    case (kind)
+      K_BAD_OPCODE: begin
+        opcode = opcode_e'(8'h3F);
+        info.status = ST_BAD_OPCODE;
+      end
+      K_BAD_FIELD: info.status = ST_BAD_FIELD;
+      K_BAD_SIZE: begin
+        size = size + 32;
+        info.status = ST_BAD_SIZE;
+      end
+      K_KEY_SLOT: begin
+        slot = ((p + 1) % NP) * KEY_SLOTS_PER_PART;
+        info.status = ST_KEY_SLOT;
+      end
+      K_WINDOW: begin
+        info.src[0] = region(p) + OUTSIDE;
+        info.status = ST_WINDOW;
+      end
+      K_READ_ERROR: begin
+        info.src[info.words[1]!=0?1 : 0] = region(p) + READ_ERROR_PAGE;
+        info.status = ST_READ_ERROR;
+      end
+      K_WRITE_ERROR: begin
+        info.dst = region(p) + WRITE_ERROR_PAGE;
+        info.status = ST_WRITE_ERROR;
+      end
+      K_UNSUPPORTED: begin
+        opcode = OP_ECDSA_SIGN;
+        info.opcode = opcode;
+        info.status = ST_UNSUPPORTED;
+        info.src = '{default: 0};
+        info.dst = '0;
+        info.words = '{0, 0, 0};
+        info.dst_words = 0;
+        public_flag = 1'b0;
+        info.exp_bits = 0;
+      end
+      default: ;
+    endcase
+    if (kind != K_OK && kind != K_WRITE_ERROR) info.dst_words = 0;
+    info.opcode = opcode;
+
+    if (info.status == ST_OK || kind == K_WRITE_ERROR) begin
+      if (opcode == OP_RSA_MR_ROUND) info.result = 8'(tag & 1);
+      if (opcode != OP_KEY_ZEROIZE) info.charged = 48'(charge_of(tag));
+    end
+
+    words[0] = {7'd0, slot_id_t'(slot), 16'(size), 8'h00, 8'h00, 7'd0, public_flag, 8'(opcode)};
+    if (kind == K_BAD_FIELD) words[0][31:24] = 8'h01;
+    words[1] = {16'd0, 16'(info.exp_bits), 32'(tag)};
+    words[2] = {24'd0, info.src[0]};
+    words[3] = {24'd0, info.src[1]};
+    words[4] = {24'd0, info.src[2]};
+    words[5] = {24'd0, info.dst};
+    words[6] = '0;
+    words[7] = '0;
+    if (kind == K_UNSUPPORTED) words[0][47:32] = 16'd256;
+    for (int i = 0; i < 8; i++) begin
+      mem_write(region(p) + SQ_OFFSET + 40'(sq_tail[p] * 64 + i * 8), words[i]);
+    end
+    if (kind == K_DESC_READ_ERROR) begin
+      read_error_once[region(p)+SQ_OFFSET+40'(sq_tail[p]*64+8)] = 1'b1;
+      info.lost = 1'b1;
+      expect_blank(p, ST_READ_ERROR);
+    end
+    jobs[tag]  = info;
+    sq_tail[p] = (sq_tail[p] + 1) % (1 << RING_LOG2);
+    submitted[p]++;
+  endtask
+
+  task automatic ring_doorbell(int p);
+    doorbell[p] = ring_idx_t'(sq_tail[p]);
+  endtask
+
+  task automatic setup_partition(int p);
+    ring_enable[p] = 1'b1;
+    sq_base[p] = region(p) + SQ_OFFSET;
+    doorbell[p] = '0;
+    host_cq_head[p] = '0;
+    windows[p][0] <= '{
+        base: region(p),
+        limit: region(p) + WINDOW_SIZE - 1,
+        read: 1'b1,
+        write: 1'b1
+    };
+    for (int w = 1; w < CFG.num_windows; w++) begin
+      windows[p][w] <= '{base: 40'hFF_FFFF_FFFF, limit: '0, read: 1'b0, write: 1'b0};
+    end
+    part_cfg[p] <= '{weight: 8'd1, quota: 4'd8};
+    sq_tail[p] = 0;
+    cq_head[p] = 0;
+  endtask
+
+  // OVERFLOW FIFO AND HOST COMPLETION HANDLING
+  cpl_t ovf_fifo[NP][$];
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) ovf_count[p] = QUOTA_W'(ovf_fifo[p].size());
+  end
+
+  // Once a record has gone to the FIFO, later ones follow it until the host has emptied the
+  // FIFO and resumed.
+  bit diverting[NP];
+  int overflow_records = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ovf_push_valid && ovf_push_ready) begin
+      if (ovf_fifo[ovf_push.part].size() >= 8) fail("overflow FIFO overrun");
+      ovf_fifo[ovf_push.part].push_back(ovf_push.record);
+      diverting[ovf_push.part] = 1'b1;
+      overflow_records++;
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (rst_n && ring_event[p].completion && diverting[p]) begin
+        fail($sformatf("partition %0d wrote a record to its ring before the host resumed", p));
+      end
+      if (!rst_n || part_reset[p]) diverting[p] = 1'b0;
+    end
+  end
+
+  task automatic take_record(int p, cpl_t record, string where);
+    records[p]++;
+    if (record.tag == 0) begin
+      if (seen_blank[p].exists(record.status)) seen_blank[p][record.status]++;
+      else seen_blank[p][record.status] = 1;
+      if (record.opcode != opcode_e'(0) || record.charged != 0) fail("blank record not blank");
+      return;
+    end
+    if (!jobs.exists(record.tag)) begin
+      fail($sformatf("%s record with unknown tag %h", where, record.tag));
+      return;
+    end
+    begin
+      job_info_t info;
+      info = jobs[record.tag];
+      if (info.part != p) fail($sformatf("tag %h completed in partition %0d", record.tag, p));
+      if (info.done) fail($sformatf("tag %h completed twice", record.tag));
+      if (info.lost) fail($sformatf("tag %h completed after its loss", record.tag));
+      if (record.status != info.status || record.opcode != info.opcode
+          || record.result != info.result || record.charged != info.charged) begin
+        fail($sformatf(
+             "tag %h record %s/%h/%h/%0d, expected %s/%h/%h/%0d",
+             record.tag,
+             record.status.name(),
+             record.opcode,
+             record.result,
+             record.charged,
+             info.status.name(),
+             info.opcode,
+             info.result,
+             info.charged
+             ));
+      end
+      jobs[record.tag].done = 1'b1;
+    end
+  endtask
+
+  // The host reads its completion ring and, when paused, empties the overflow FIFO and resumes.
+  bit host_active[NP];
+  bit auto_resume[NP] = '{default: 1'b1};
+  bit resume_request[NP];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        resume[p] <= resume_request[p];
+        resume_request[p] = 1'b0;
+        if (host_active[p] && !part_reset[p]) begin
+          if (ring_state[p].cq_tail != ring_idx_t'(cq_head[p])) begin
+            logic [39:0] addr;
+            cpl_t record;
+            addr   = region(p) + CQ_OFFSET + 40'(cq_head[p] * 16);
+            record = {mem_read(addr + 8), mem_read(addr)};
+            take_record(p, record, "ring");
+            cq_head[p] = (cq_head[p] + 1) % (1 << RING_LOG2);
+            host_cq_head[p] = ring_idx_t'(cq_head[p]);
+          end else if (ring_state[p].paused) begin
+            if (ovf_fifo[p].size() > 0) begin
+              take_record(p, ovf_fifo[p].pop_front(), "overflow");
+            end else if (auto_resume[p] && ($urandom % 8) == 0) begin
+              resume[p] <= 1'b1;
+              diverting[p] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // KEY STORE STUB
+  // Partition p owns slots 32p to 32p+31 and holds a valid 512-bit RSA record at 32p.
+  int zero_wait = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_lookup <= '0;
+      key_zero_ready <= 1'b0;
+      key_zero_rsp <= '0;
+      zero_wait = 0;
+    end else begin
+      key_lookup <= '0;
+      if (key_lookup_req.valid) begin
+        int owner;
+        owner = int'(key_lookup_req.slot) / KEY_SLOTS_PER_PART;
+        key_lookup.owned  <= (owner == int'(key_lookup_req.part));
+        key_lookup.valid  <= (int'(key_lookup_req.slot) % KEY_SLOTS_PER_PART) == 0;
+        key_lookup.kind   <= KEY_KIND_RSA;
+        key_lookup.length <= KEY_LEN_W'(RSA512_RECORD);
+      end
+      if (key_accept.valid) key_uses[int'(key_accept.slot)]++;
+      if (key_done.valid) key_uses[int'(key_done.slot)]--;
+
+      key_zero_rsp   <= '0;
+      key_zero_ready <= ($urandom % 2) == 0;
+      if (key_zero_req.valid && key_zero_ready) begin
+        if (key_zero_req.length != KEY_LEN_W'(RSA512_RECORD)) fail("zeroize length");
+        zero_wait = 20 + ($urandom % 20);
+      end
+      if (zero_wait > 0) begin
+        zero_wait--;
+        if (zero_wait == 0) key_zero_rsp <= '{done: 1'b1, ok: 1'b1, refused: 1'b0};
+      end
+    end
+  end
+
+  // COST REFERENCE
+  // The core package's cost functions; a CRT job carries both halves.
+  function automatic cost_t expected_cost(opcode_e opcode, size_bits_t size, size_bits_t exp_bits);
+    if (opcode == OP_RSA_CRT_SIGN) begin
+      return srg_core_pkg::op_cost(CFG, opcode, size, '0, HALF_FIRST) +
+          srg_core_pkg::op_cost(CFG, opcode, size, '0, HALF_SECOND);
+    end
+    return srg_core_pkg::op_cost(CFG, opcode, size, exp_bits, HALF_NONE);
+  endfunction
+
+  // every RSA size and window width through a cost unit of its own
+  logic                           sweep_rst_n = 1'b1;  // not hit by the reset in mid traffic
+  logic                           sweep_valid = 1'b0;
+  opcode_e                        sweep_opcode = OP_RSA_MODEXP;
+  size_bits_t                     sweep_size = '0;
+  size_bits_t                     sweep_exp = '0;
+  logic                           sweep_done;
+  cost_t                          sweep_cost;
+  logic       [ENTROPY_CNT_W-1:0] sweep_entropy;
+
+  srg_qmgr_cost #(
+      .CFG(CFG)
+  ) u_cost_sweep (
+      .clk_i          (clk),
+      .rst_ni         (sweep_rst_n),
+      .valid_i        (sweep_valid),
+      .opcode_i       (sweep_opcode),
+      .size_bits_i    (sweep_size),
+      .exp_bits_i     (sweep_exp),
+      .valid_o        (sweep_done),
+      .cost_o         (sweep_cost),
+      .entropy_words_o(sweep_entropy)
+  );
+
+  task automatic cost_sweep();
+    int checked;
+    int exps[$];
+    opcode_e opcodes[4];
+    checked = 0;
+    opcodes = '{OP_RSA_MODEXP, OP_RSA_MR_ROUND, OP_RSA_CRT_SIGN, OP_RSA_IMPORT};
+    for (int n = 512; n <= int'(CFG.max_operand_bits); n += 64) begin
+      foreach (opcodes[o]) begin
+        exps = '{2};
+        if (opcodes[o] == OP_RSA_MODEXP) begin
+          exps = '{2, 6, 7, 34, 35, 64, 65, 121, 122, 368, 369, 1043, 1044, n};
+          exps.push_back(2 + ($urandom % (n - 1)));
+        end else begin
+          exps = '{0};
+        end
+        foreach (exps[i]) begin
+          if (exps[i] > n) continue;
+          @(posedge clk);
+          #1;
+          sweep_valid = 1'b1;
+          sweep_opcode = opcodes[o];
+          sweep_size = size_bits_t'(n);
+          sweep_exp = size_bits_t'(exps[i]);
+          @(posedge clk);
+          #1;
+          sweep_valid = 1'b0;
+          @(posedge clk);
+          #1;
+          if (!sweep_done) fail("cost unit latency");
+          if (sweep_cost != expected_cost(opcodes[o], size_bits_t'(n), size_bits_t'(exps[i]))) begin
+            fail($sformatf(
+                 "%s of %0d bits, exponent %0d: cost %0d, expected %0d",
+                 opcodes[o].name(),
+                 n,
+                 exps[i],
+                 sweep_cost,
+                 expected_cost(
+                     opcodes[o], size_bits_t'(n), size_bits_t'(exps[i])
+                 )
+                 ));
+          end
+          checked++;
+        end
+      end
+    end
+    $display("qmgr: %0d costs checked against the core package", checked);
+  endtask
+
+  // SCHEDULER, CORE AND GUARD STUBS
+  // Each core takes a job, reads its inputs on its own frame phase, checks them against the
+  // operands in host memory and leaves a result derived from them in one of its two slots.
+  job_t dispatch_queue[$];
+  int epoch = 0;  // counts global resets, so cores drop work from before one
+  logic [63:0] slot_words[NC][2][64];
+  bit slot_busy[NC][2];
+  bit slot_pending_release[NC][2];
+  result_t offers[$];
+  int jobs_run = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_ready <= 1'b0;
+      dispatch_queue.delete();
+    end else begin
+      if (job_valid && job_ready) begin
+        if (job.cost != expected_cost(job.opcode, job.size_bits, job.exp_bits)) begin
+          fail($sformatf(
+               "job cost %0d, expected %0d",
+               job.cost,
+               expected_cost(
+                   job.opcode, job.size_bits, job.exp_bits
+               )
+               ));
+        end
+        dispatch_queue.push_back(job);
+      end
+      job_ready <= ($urandom % 100) < 60;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_read_data <= (slot_read.valid) ? slot_words[slot_read_core][slot_read_slot][slot_read.addr]
+                                         : 64'hX;
+    if (rst_n && slot_read.valid && !slot_busy[slot_read_core][slot_read_slot]) begin
+      fail("read of an output slot that holds nothing");
+    end
+    if (rst_n && slot_release_valid) begin
+      if (!slot_busy[slot_release_core][slot_release_slot]) fail("release of a free slot");
+      slot_busy[slot_release_core][slot_release_slot] = 1'b0;
+    end
+  end
+
+  // result offers to the queue manager, one at a time
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      result <= '0;
+      offers.delete();
+    end else begin
+      if (result_valid && result_ready) begin
+        result_valid <= 1'b0;
+      end else if (!result_valid && offers.size() > 0 && ($urandom % 4) != 0) begin
+        result_valid <= 1'b1;
+        result <= offers.pop_front();
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NC; c++) begin : g_core
+    task automatic run_job(job_t j);
+      int unsigned tag;
+      int total;
+      int slot;
+      logic [63:0] inputs[$];
+      job_info_t info;
+      int my_epoch;
+      my_epoch = epoch;
+
+      total = 0;
+      tag = 0;
+      for (int i = 0; i < 192; i++) begin
+        logic [63:0] word;
+        // own phase, answer STAGE_LATENCY cycles later
+        #1;
+        while (frame_phase != frame_phase_t'(c)) begin
+          @(posedge clk);
+          #1;
+        end
+        stage_req[c] = '{valid: 1'b1, part: j.part, addr: j.stage_base + stage_addr_t'(i)};
+        @(posedge clk);
+        #1;
+        stage_req[c] = '0;
+        repeat (STAGE_LATENCY - 1) @(posedge clk);
+        #1;
+        if (epoch != my_epoch) return;
+        if (!stage_rsp[c].valid) fail("staging answer missing");
+        word = stage_rsp[c].rdata;
+        inputs.push_back(word);
+        if (i == 0) begin
+          tag = word[31:0];
+          if (!jobs.exists(tag)) begin
+            fail($sformatf("staging word 0 %h names no job", word));
+            return;
+          end
+          info  = jobs[tag];
+          total = info.words[0] + info.words[1] + info.words[2];
+          if (info.part != int'(j.part)) fail("staged job in the wrong partition");
+          if (info.opcode != j.opcode || info.size != int'(j.size_bits)) fail("job fields differ");
+        end
+        if (i + 1 >= total) break;
+      end
+
+      // compare with host memory
+      begin
+        int k;
+        k = 0;
+        for (int s = 0; s < 3; s++) begin
+          for (int i = 0; i < info.words[s]; i++) begin
+            if (inputs[k] != mem_read(info.src[s] + 40'(i * 8))) begin
+              fail($sformatf("tag %h staged word %0d differs", tag, k));
+            end
+            k++;
+          end
+        end
+      end
+
+      repeat (20 + ($urandom % 60)) @(posedge clk);
+      slot = -1;
+      while (slot < 0) begin
+        if (epoch != my_epoch) return;
+        if (!slot_busy[c][0]) slot = 0;
+        else if (!slot_busy[c][1]) slot = 1;
+        else @(posedge clk);
+      end
+      if (epoch != my_epoch || part_reset[j.part]) return;
+      slot_busy[c][slot] = 1'b1;
+      for (int i = 0; i < info.dst_words; i++) begin
+        slot_words[c][slot][i] = result_word(tag, inputs[i], i);
+      end
+      offers.push_back('{part: j.part, job_id: j.job_id, core: core_id_t'(c),
+                       has_data: (info.dst_words != 0), slot: slot[0], status: ST_OK,
+                       result: 8'(info.opcode == OP_RSA_MR_ROUND ? (tag & 1) : 0),
+                       charged: 48'(charge_of(tag))});
+      if (info.dst_words == 0) slot_busy[c][slot] = 1'b0;
+      jobs_run++;
+    endtask
+
+    initial begin
+      stage_req[c] = '0;
+      forever begin
+        @(posedge clk);
+        if (rst_n && dispatch_queue.size() > 0 && (c == 0 || ($urandom % NC) == 0)) begin
+          job_t j;
+          j = dispatch_queue.pop_front();
+          if (part_reset[j.part]) continue;
+          run_job(j);
+        end
+      end
+    end
+  end
+
+  // RESET QUIETNESS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (awvalid || wvalid || arvalid || rready || bready || job_valid || result_ready
+          || ovf_push_valid || key_lookup_req.valid || key_zero_req.valid) begin
+        fail("a port is active during reset");
+      end
+    end
+  end
+
+  // FETCH LATENCY PROBE
+  int          probe_part = -1;
+  int unsigned probe_count = 0;
+  int unsigned probe_latency = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && probe_part >= 0) begin
+      if (arvalid && owner_of(araddr) == probe_part) begin
+        probe_latency = probe_count;
+        probe_part = -1;
+      end
+      probe_count++;
+    end
+  end
+
+  // SCENARIOS
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_all_done(int timeout);
+    int unsigned start;
+    bit busy;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      foreach (jobs[t]) if (!jobs[t].done && !jobs[t].lost) busy = 1'b1;
+      for (int p = 0; p < NP; p++) begin
+        int expected[status_e];
+        expected = blank_records[p];
+        foreach (expected[s]) begin
+          if (seen_blank[p].exists(s) ? seen_blank[p][s] < expected[s] : 1) busy = 1'b1;
+        end
+      end
+      if (cycle - start > timeout) begin
+        foreach (jobs[t]) begin
+          if (!jobs[t].done && !jobs[t].lost) begin
+            $display("qmgr: tag %h of partition %0d never completed", t, jobs[t].part);
+          end
+        end
+        for (int p = 0; p < NP; p++) begin
+          $display({"qmgr: partition %0d paused %0d code %s sq_head %0d tail %0d cq_tail %0d",
+                    " inflight %0d ovf %0d"}, p, ring_state[p].paused,
+                     ring_state[p].pause_code.name(), ring_state[p].sq_head, ring_cfg[p].sq_tail,
+                     ring_state[p].cq_tail, part_inflight[p], ovf_fifo[p].size());
+          for (int j = 0; j < 8; j++) $write(" %s", dut.state_q[p][j].name());
+          $display("");
+        end
+        fail("jobs did not complete");
+        return;
+      end
+    end while (busy);
+  endtask
+
+  task automatic submit(int p, opcode_e opcode, int size, kind_e kind, bit cross_page = 1'b0);
+    int unsigned tag;
+    build_job(p, opcode, size, kind, cross_page, tag);
+  endtask
+
+  task automatic reset_all_state();
+    jobs.delete();
+    result_owner.delete();
+    data_pending.delete();
+    write_owner.delete();
+    key_uses.delete();
+    for (int p = 0; p < NP; p++) begin
+      ovf_fifo[p].delete();
+      blank_records[p].delete();
+      seen_blank[p].delete();
+      records[p] = 0;
+      submitted[p] = 0;
+      host_active[p] = 1'b0;
+      next_opnd[p] = region(p) + OPND_OFFSET;
+      next_result[p] = region(p) + RESULT_OFFSET;
+    end
+    for (int c = 0; c < NC; c++) begin
+      slot_busy[c] = '{0, 0};
+    end
+  endtask
+
+  task automatic idle_inputs();
+    for (int p = 0; p < NP; p++) begin
+      ring_enable[p] = 1'b0;
+      sq_base[p] = '0;
+      doorbell[p] = '0;
+      host_cq_head[p] = '0;
+      for (int w = 0; w < CFG.num_windows; w++) begin
+        windows[p][w] <= '{base: 40'hFF_FFFF_FFFF, limit: '0, read: 1'b0, write: 1'b0};
+      end
+      part_cfg[p] <= '{weight: 8'd1, quota: 4'd1};
+    end
+    part_reset <= '0;
+  endtask
+
+  initial begin
+    void'($urandom(1));
+    void'($value$plusargs("ready=%d", ready_percent));
+    #1 rst_n = 1'b0;
+    sweep_rst_n = 1'b0;
+    idle_inputs();
+    resume = '0;
+    ovf_push_ready = 1'b1;
+    reset_all_state();
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    sweep_rst_n <= 1'b1;
+    fork
+      cost_sweep();
+    join_none
+
+    // first cycle after reset: a partition with work already waiting
+    setup_partition(0);
+    submit(0, OP_RSA_MODEXP, 512, K_OK);
+    ring_doorbell(0);
+    host_active[0] = 1'b1;
+    wait_all_done(20000);
+    $display("qmgr: first job after reset done at cycle %0d", cycle);
+
+    // fetch latency from an idle engine
+    wait_cycles(50);
+    submit(0, OP_RSA_CRT_SIGN, 512, K_OK);
+    @(posedge clk);
+    #1;
+    ring_doorbell(0);
+    probe_count = 0;
+    probe_part  = 0;
+    wait_all_done(20000);
+    if (probe_latency > FETCH_LATENCY) begin
+      fail($sformatf("descriptor fetch %0d cycles after the doorbell", probe_latency));
+    end
+
+    // global reset in mid traffic
+    for (int p = 1; p < PARTS; p++) begin
+      setup_partition(p);
+      host_active[p] = 1'b1;
+    end
+    wait_cycles(2);
+    for (int p = 0; p < PARTS; p++) begin
+      for (int k = 0; k < 6; k++) submit(p, OP_RSA_MODEXP, 1024, K_OK);
+      ring_doorbell(p);
+    end
+    wait_cycles(900);
+    rst_n <= 1'b0;
+    epoch++;
+    wait_cycles(3);
+    idle_inputs();
+    reset_all_state();
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    for (int p = 0; p < PARTS; p++) begin
+      setup_partition(p);
+      submit(p, OP_RSA_CRT_SIGN, 512, K_OK);
+      ring_doorbell(p);
+      host_active[p] = 1'b1;
+    end
+    wait_all_done(40000);
+    $display("qmgr: traffic after a reset in mid traffic done at cycle %0d", cycle);
+
+    // mixed traffic with every error kind, pauses and resumes
+    for (int round = 0; round < 3; round++) begin
+      for (int p = 0; p < PARTS; p++) begin
+        submit(p, OP_RSA_MODEXP, 512, K_OK);
+        submit(p, OP_RSA_CRT_SIGN, 512, K_OK, round == 1);
+        submit(p, OP_RSA_MR_ROUND, 512, K_OK);
+        case ((p + round) % 4)
+          0: submit(p, OP_RSA_MODEXP, 512, K_BAD_OPCODE);
+          1: submit(p, OP_RSA_MODEXP, 512, K_BAD_FIELD);
+          2: submit(p, OP_RSA_MODEXP, 512, K_BAD_SIZE);
+          default: submit(p, OP_RSA_CRT_SIGN, 512, K_KEY_SLOT);
+        endcase
+        submit(p, OP_RSA_MODEXP, 1024, K_OK);
+        case ((p + round) % 4)
+          0: submit(p, OP_RSA_MODEXP, 512, K_WINDOW);
+          1: submit(p, OP_RSA_MR_ROUND, 512, K_READ_ERROR);
+          2: submit(p, OP_RSA_CRT_SIGN, 512, K_WRITE_ERROR);
+          default: submit(p, OP_RSA_MODEXP, 512, K_DESC_READ_ERROR);
+        endcase
+        submit(p, OP_RSA_MODEXP, 512, K_UNSUPPORTED);
+        submit(p, OP_KEY_ZEROIZE, 0, K_OK);
+        submit(p, OP_RSA_CRT_SIGN, 512, K_OK);
+        ring_doorbell(p);
+      end
+      wait_all_done(200000);
+      $display("qmgr: mixed round %0d done at cycle %0d", round, cycle);
+    end
+
+    // full-size job, staging region filled, operand and result bursts split at a page end
+    submit(PB, OP_RSA_MODEXP, int'(CFG.max_operand_bits), K_OK, 1'b1);
+    submit(PB, OP_RSA_MODEXP, int'(CFG.max_operand_bits), K_OK);
+    submit(PC, OP_RSA_MR_ROUND, int'(CFG.max_operand_bits), K_OK, 1'b1);
+    ring_doorbell(PB);
+    ring_doorbell(PC);
+    wait_all_done(100000);
+    $display("qmgr: full-size jobs done at cycle %0d", cycle);
+
+    // a completion write that fails while other jobs of the partition are in flight
+    begin
+      int unsigned first_tag;
+      write_error_once[region(PC)+CQ_OFFSET+40'(ring_state[PC].cq_tail*16)] = 1'b1;
+      for (int k = 0; k < 5; k++) submit(PC, OP_RSA_CRT_SIGN, 512, K_OK);
+      for (int k = 0; k < 3; k++) submit(PD, OP_RSA_MODEXP, 512, K_OK);
+      ring_doorbell(PC);
+      ring_doorbell(PD);
+      first_tag = 0;
+      overflow_records = 0;
+      auto_resume[PC] = 1'b0;
+      wait_cycles(20);
+      while (!(ring_state[PC].paused && part_inflight[PC] == '0 && ovf_fifo[PC].size() == 0)) begin
+        @(posedge clk);
+      end
+      $display("qmgr: %0d records went to the overflow FIFO", overflow_records);
+      if (overflow_records < 2) fail("records after the failed one missed the FIFO");
+      if (ring_state[PC].pause_code != ST_WRITE_ERROR) fail("pause code of a failed record");
+      auto_resume[PC] = 1'b1;
+      wait_all_done(100000);
+      if (ovf_fifo[PC].size() != 0) fail("overflow FIFO not emptied");
+      $display("qmgr: failed completion write done at cycle %0d", cycle);
+    end
+
+    // descriptor ring outside the windows: blank records, one pause each
+    ring_enable[PD] = 1'b0;
+    wait_cycles(2);
+    sq_base[PD] = region(PD) + OUTSIDE;
+    doorbell[PD] = ring_idx_t'((sq_tail[PD] + 2) % (1 << RING_LOG2));
+    ring_enable[PD] = 1'b1;
+    expect_blank(PD, ST_WINDOW);
+    expect_blank(PD, ST_WINDOW);
+    sq_tail[PD] = (sq_tail[PD] + 2) % (1 << RING_LOG2);
+    wait_all_done(20000);
+    ring_enable[PD] = 1'b0;
+    wait_cycles(2);
+    sq_base[PD] = region(PD) + SQ_OFFSET;
+    ring_enable[PD] = 1'b1;
+    $display("qmgr: descriptor window violations done at cycle %0d", cycle);
+
+    // partition reset with a result burst held in mid-flight
+    begin
+      int unsigned victim_tag;
+      submit(PB, OP_RSA_MODEXP, int'(CFG.max_operand_bits), K_OK);
+      victim_tag = tag_seq - 1;
+      ring_doorbell(PB);
+      // wait for the victim's first result beat, then hold WREADY low
+      forever begin
+        @(posedge clk);
+        if (writes.size() > 0 && owner_of(
+                writes[0].addr
+            ) == PB && writes[0].beats > 8 && writes[0].got >= 2)
+          break;
+      end
+      hold_wready = 1'b1;
+      wait_cycles(3);
+      part_reset[PB] <= 1'b1;
+      reset_part = PB;
+      reset_cycle = cycle;
+      host_active[PB] = 1'b0;
+      foreach (jobs[t]) if (jobs[t].part == PB && !jobs[t].done) jobs[t].lost = 1'b1;
+      wait_cycles(30);
+      if (part_idle[PB]) fail("partition idle while its burst is held");
+      hold_wready = 1'b0;
+      while (!part_idle[PB]) @(posedge clk);
+      for (int c = 0; c < NC; c++) begin
+        for (int s = 0; s < 2; s++) if (slot_busy[c][s]) fail("output slot kept after reset");
+      end
+      part_reset[PB] <= 1'b0;
+      reset_part = -1;
+      // the beat already on the bus when the reset came keeps its strobes
+      if (reset_beats_nonzero > 1) fail("write beats with strobes after the partition reset");
+      wait_cycles(2);
+
+      // the same cores now serve another partition and the reset one again
+      setup_partition(PB);
+      wait_cycles(2);
+      for (int k = 0; k < 4; k++) submit(PA, OP_RSA_MODEXP, 1024, K_OK);
+      for (int k = 0; k < 2; k++) submit(PB, OP_RSA_CRT_SIGN, 512, K_OK);
+      ring_doorbell(PA);
+      ring_doorbell(PB);
+      host_active[PB] = 1'b1;
+      wait_all_done(100000);
+      $display("qmgr: partition reset in mid burst done at cycle %0d", cycle);
+    end
+
+    // a doorbell while paused is kept and served after the resume; a resume while not paused
+    // does nothing
+    begin
+      int unsigned fetches;
+      resume_request[PC] = 1'b1;
+      repeat (3) @(posedge clk);
+      if (ring_state[PC].paused) fail("resume while not paused changed the state");
+      auto_resume[PC] = 1'b0;
+      submit(PC, OP_RSA_MODEXP, 512, K_BAD_OPCODE);
+      ring_doorbell(PC);
+      while (!ring_state[PC].paused) @(posedge clk);
+      if (ring_state[PC].pause_code != ST_BAD_OPCODE) fail("pause code");
+      submit(PC, OP_RSA_MODEXP, 512, K_OK);
+      submit(PC, OP_RSA_MR_ROUND, 512, K_OK);
+      ring_doorbell(PC);
+      fetches = 0;
+      for (int k = 0; k < 300; k++) begin
+        @(posedge clk);
+        if (arvalid && arready && owner_of(araddr) == PC) fetches++;
+      end
+      if (fetches != 0) fail("descriptor fetched while paused");
+      if (!ring_state[PC].paused) fail("pause lost");
+      auto_resume[PC] = 1'b1;
+      wait_all_done(20000);
+      $display("qmgr: doorbell while paused done at cycle %0d", cycle);
+    end
+
+    // FINAL CHECKS
+    wait_cycles(200);
+    foreach (jobs[t]) begin
+      if (!jobs[t].lost && jobs[t].status == ST_OK && jobs[t].dst_words != 0) begin
+        for (int i = 0; i < jobs[t].dst_words; i++) begin
+          logic [63:0] expected;
+          expected = result_word(t, mem_read(jobs[t].src[0] + 40'(i * 8)), i);
+          if (mem_read(jobs[t].dst + 40'(i * 8)) != expected) begin
+            fail($sformatf("tag %h result word %0d wrong", t, i));
+          end
+        end
+      end
+    end
+    foreach (key_uses[s]) if (key_uses[s] != 0) fail($sformatf("key slot %0d use count", s));
+    for (int p = 0; p < NP; p++) begin
+      if (part_inflight[p] != '0) fail($sformatf("partition %0d still has jobs", p));
+    end
+    if (max_outstanding_reads < 2) fail("reads never overlapped");
+    $display("qmgr: %0d jobs run on cores, up to %0d reads outstanding", jobs_run,
+             max_outstanding_reads);
+    if (errors == 0) $display("qmgr: PASS");
+    else $display("qmgr: FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

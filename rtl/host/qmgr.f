@@ -1,0 +1,10 @@
+rtl/common/srg_pkg.sv
+rtl/core/srg_core_pkg.sv
+rtl/host/srg_qmgr_pkg.sv
+rtl/host/srg_qmgr_window.sv
+rtl/host/srg_qmgr_cost.sv
+rtl/host/srg_qmgr_read.sv
+rtl/host/srg_qmgr_validate.sv
+rtl/host/srg_qmgr_stage.sv
+rtl/host/srg_qmgr_writer.sv
+rtl/host/srg_qmgr.sv

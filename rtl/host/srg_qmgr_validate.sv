@@ -1,0 +1,396 @@
+// Descriptor checks, key record lookup and the record each accepted job leaves in the tables.
+module srg_qmgr_validate
+  import srg_pkg::*;
+  import srg_qmgr_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [CFG.num_partitions-1:0] part_reset_i,
+
+    // DESCRIPTOR WORDS
+    // verilator lint_off UNUSEDSIGNAL
+    // Descriptor beats carry no staging address.
+    input read_beat_t beat_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // JOB TO CHECK
+    input  logic     check_valid_i,
+    output logic     check_ready_o,
+    input  part_id_t check_part_i,
+    input  job_idx_t check_job_i,
+    input  status_e  check_fetch_status_i,
+
+    // KEY STORE
+    output key_lookup_req_t key_lookup_o,
+    input  key_lookup_t     key_lookup_i,
+    output key_use_t        key_accept_o,
+
+    // RESULT
+    output job_move_t                 done_o,
+    output job_rec_t                  rec_o,
+    output logic                      zero_valid_o,
+    input  logic                      zero_ready_i,
+    output logic      [KEY_LEN_W-1:0] zero_length_o,
+    output logic                      busy_o,
+    output part_id_t                  busy_part_o
+);
+
+  localparam int unsigned PartW = clog2_min1(CFG.num_partitions);
+  localparam int unsigned DescRamDepth = CFG.num_partitions * DESC_WORDS;
+  localparam int unsigned DescRamAddrW = clog2_min1(DescRamDepth);
+  localparam int unsigned MinRsaBits = 512;
+
+  typedef enum logic [2:0] {
+    V_IDLE,
+    V_READ,
+    V_CHECK,
+    V_LOOKUP,
+    V_LOOKUP_RSP,
+    V_WAIT,
+    V_DONE
+  } state_e;
+
+  state_e                      state_q;
+  part_id_t                    part_q;
+  job_idx_t                    job_q;
+  status_e                     fetch_status_q;
+  status_e                     status_q;
+  logic       [           3:0] read_count_q;
+  logic                        capture_q;
+  logic       [           2:0] capture_word_q;
+  host_word_t [DESC_WORDS-1:0] words_q;
+  logic                        cost_done_q;
+  logic       [ KEY_LEN_W-1:0] key_length_q;
+  words_t                      src0_words_q;
+  words_t                      src1_words_q;
+  words_t                      src2_words_q;
+  words_t                      dst0_words_q;
+
+  desc_t                       desc;
+  assign desc = desc_t'(words_q);
+
+  // DESCRIPTOR BUFFER
+  logic                          ram_re;
+  logic       [DescRamAddrW-1:0] ram_raddr;
+  host_word_t                    ram_rdata;
+
+  assign ram_re = (state_q == V_READ) && !read_count_q[3];
+  assign ram_raddr = DescRamAddrW'({part_q, read_count_q[2:0]});
+
+  srg_ram_1r1w #(
+      .DEPTH(DescRamDepth),
+      .WIDTH(HOST_WORD_W)
+  ) u_desc_ram (
+      .clk_i  (clk_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata),
+      .we_i   (beat_i.valid && beat_i.desc),
+      .waddr_i(DescRamAddrW'({beat_i.part, beat_i.word})),
+      .wdata_i(beat_i.data)
+  );
+
+  // OPCODE CLASSES
+  logic op_known;
+  logic op_unsupported;
+  logic op_modexp;
+  logic op_mr;
+  logic op_crt;
+  logic op_import;
+  logic op_zeroize;
+  logic op_keyed;
+  logic is_public;
+
+  always_comb begin
+    op_modexp = (desc.opcode == OP_RSA_MODEXP);
+    op_mr = (desc.opcode == OP_RSA_MR_ROUND);
+    op_crt = (desc.opcode == OP_RSA_CRT_SIGN);
+    op_import = (desc.opcode == OP_RSA_IMPORT);
+    op_zeroize = (desc.opcode == OP_KEY_ZEROIZE);
+    op_unsupported = desc.opcode inside {OP_RSA_KEYGEN, OP_ECDSA_SIGN, OP_ECDSA_VERIFY, OP_ECDH,
+                                         OP_X25519, OP_ECC_KEYGEN, OP_ECC_IMPORT};
+    op_known = op_modexp || op_mr || op_crt || op_import || op_zeroize || op_unsupported;
+    op_keyed = op_crt || op_import || op_zeroize;
+    is_public = desc.flags[FLAG_PUBLIC] && (op_modexp || op_mr);
+  end
+
+  // OPERAND WORDS
+  logic [9:0] size_words;
+  logic [9:0] half_words;
+  logic [9:0] exp_words;
+  logic [9:0] src0_words;
+  logic [9:0] src1_words;
+  logic [9:0] src2_words;
+  // verilator lint_off UNUSEDSIGNAL
+  // A result fits in a words_t, the wider sum is only for the staging check.
+  logic [9:0] dst0_words;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [9:0] stage_words;
+
+  always_comb begin
+    size_words = 10'(desc.size_bits >> 6);
+    half_words = 10'((17'(desc.size_bits) + 17'd127) >> 7);
+    exp_words  = 10'((17'(desc.exp_bits) + 17'd63) >> 6);
+    src0_words = '0;
+    src1_words = '0;
+    src2_words = '0;
+    dst0_words = '0;
+    if (op_modexp) begin
+      src0_words = size_words;
+      src1_words = exp_words;
+      src2_words = size_words;
+      dst0_words = size_words;
+    end else if (op_mr) begin
+      src0_words = size_words;
+      src1_words = size_words;
+    end else if (op_crt) begin
+      src0_words = size_words;
+      dst0_words = size_words;
+    end else if (op_import) begin
+      // p, q, dp, dq, qinv, then d and N, then e
+      src0_words = (half_words << 2) + half_words + (size_words << 1) + 10'd1;
+    end
+    stage_words = src0_words + src1_words + src2_words;
+  end
+
+  // FIELD CHECKS
+  logic uses_src0;
+  logic uses_src1;
+  logic uses_src2;
+  logic uses_dst0;
+  logic bad_field;
+  logic bad_size;
+  logic bad_slot;
+
+  always_comb begin
+    uses_src0 = op_modexp || op_mr || op_crt || op_import;
+    uses_src1 = op_modexp || op_mr;
+    uses_src2 = op_modexp;
+    uses_dst0 = op_modexp || op_crt;
+
+    bad_field = (desc.flags[7:1] != '0) || (desc.reserved0a != '0) || (desc.reserved0b != '0)
+        || (desc.reserved1 != '0) || (desc.reserved7 != '0) || (desc.src0_pad != '0)
+        || (desc.src1_pad != '0) || (desc.src2_pad != '0) || (desc.dst0_pad != '0)
+        || (desc.dst1_pad != '0) || (desc.curve != CURVE_NONE) || (desc.dst1 != '0)
+        || (!op_modexp && desc.exp_bits != '0)
+        || (!uses_src0 && desc.src0 != '0) || (!uses_src1 && desc.src1 != '0)
+        || (!uses_src2 && desc.src2 != '0) || (!uses_dst0 && desc.dst0 != '0)
+        || (desc.src0[2:0] != '0) || (desc.src1[2:0] != '0) || (desc.src2[2:0] != '0)
+        || (desc.dst0[2:0] != '0) || (op_modexp && !desc.flags[FLAG_PUBLIC]);
+
+    bad_size = !op_zeroize && ((desc.size_bits[5:0] != '0) || (32'(desc.size_bits) < MinRsaBits)
+        || (32'(desc.size_bits) > CFG.max_operand_bits)
+        || (op_modexp && (desc.exp_bits < 2 || desc.exp_bits > desc.size_bits))
+        || (32'(stage_words) > STAGE_WORDS));
+
+    bad_slot = op_keyed && (32'(desc.key_slot) >= CFG.num_key_slots);
+  end
+
+  status_e check_status;
+
+  always_comb begin
+    if (fetch_status_q != ST_OK) check_status = fetch_status_q;
+    else if (!op_known) check_status = ST_BAD_OPCODE;
+    else if (op_unsupported) check_status = ST_UNSUPPORTED;
+    else if (bad_field) check_status = ST_BAD_FIELD;
+    else if (bad_size) check_status = ST_BAD_SIZE;
+    else if (bad_slot) check_status = ST_KEY_SLOT;
+    else check_status = ST_OK;
+  end
+
+  // KEY RECORD CHECK
+  // An RSA record of n bits takes 1 + 11 H + 2 F slots, H = ceil(n/1024), F = ceil(n/512).
+  logic    [KEY_LEN_W-1:0] rsa_half_slots;
+  logic    [KEY_LEN_W-1:0] rsa_full_slots;
+  logic    [KEY_LEN_W-1:0] rsa_length;
+  logic                    key_usable;
+  status_e                 key_status;
+
+  always_comb begin
+    rsa_half_slots = KEY_LEN_W'((17'(desc.size_bits) + 17'd1023) >> 10);
+    rsa_full_slots = KEY_LEN_W'((17'(desc.size_bits) + 17'd511) >> 9);
+    rsa_length = KEY_LEN_W'(1) + (rsa_half_slots << 3) + (rsa_half_slots << 1) + rsa_half_slots
+        + (rsa_full_slots << 1);
+    key_usable = key_lookup_i.owned && !key_lookup_i.busy;
+    key_status = ST_OK;
+    if (op_crt) begin
+      if (!key_usable || !key_lookup_i.valid || key_lookup_i.kind != KEY_KIND_RSA) begin
+        key_status = ST_KEY_SLOT;
+      end else if (key_lookup_i.length != rsa_length) begin
+        key_status = ST_BAD_SIZE;
+      end
+    end else if (op_zeroize) begin
+      if (!key_usable || !key_lookup_i.valid) key_status = ST_KEY_SLOT;
+    end else if (!key_usable) begin
+      key_status = ST_KEY_SLOT;
+    end
+  end
+
+  // COST
+  logic                      cost_valid;
+  cost_t                     cost;
+  logic  [ENTROPY_CNT_W-1:0] entropy_words;
+  cost_t                     cost_q;
+  logic  [ENTROPY_CNT_W-1:0] entropy_words_q;
+
+  srg_qmgr_cost #(
+      .CFG(CFG)
+  ) u_cost (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (state_q == V_CHECK),
+      .opcode_i       (desc.opcode),
+      .size_bits_i    (desc.size_bits),
+      .exp_bits_i     (desc.exp_bits),
+      .valid_o        (cost_valid),
+      .cost_o         (cost),
+      .entropy_words_o(entropy_words)
+  );
+
+  // CONTROL
+  logic abort;
+  logic finish;
+
+  assign abort = (state_q != V_IDLE) && part_reset_i[PartW'(part_q)];
+  assign finish = (state_q == V_DONE) && !abort
+      && !(status_q == ST_OK && op_zeroize && !zero_ready_i);
+  assign check_ready_o = (state_q == V_IDLE) && rst_ni;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= V_IDLE;
+      part_q <= '0;
+      job_q <= '0;
+      fetch_status_q <= ST_OK;
+      status_q <= ST_OK;
+      read_count_q <= '0;
+      capture_q <= 1'b0;
+      capture_word_q <= '0;
+      words_q <= '0;
+      cost_done_q <= 1'b0;
+      cost_q <= '0;
+      entropy_words_q <= '0;
+      key_length_q <= '0;
+      src0_words_q <= '0;
+      src1_words_q <= '0;
+      src2_words_q <= '0;
+      dst0_words_q <= '0;
+    end else begin
+      capture_q <= ram_re;
+      capture_word_q <= read_count_q[2:0];
+      if (capture_q) begin
+        words_q[capture_word_q] <= ram_rdata;
+      end
+      if (cost_valid) begin
+        cost_done_q <= 1'b1;
+        cost_q <= cost;
+        entropy_words_q <= entropy_words;
+      end
+
+      if (abort) begin
+        state_q <= V_IDLE;
+      end else begin
+        unique case (state_q)
+          V_IDLE: begin
+            if (check_valid_i) begin
+              part_q <= check_part_i;
+              job_q <= check_job_i;
+              fetch_status_q <= check_fetch_status_i;
+              read_count_q <= '0;
+              cost_done_q <= 1'b0;
+              key_length_q <= '0;
+              state_q <= V_READ;
+            end
+          end
+          V_READ: begin
+            if (!read_count_q[3]) begin
+              read_count_q <= read_count_q + 1'b1;
+            end else if (!capture_q) begin
+              state_q <= V_CHECK;
+            end
+          end
+          V_CHECK: begin
+            status_q <= check_status;
+            src0_words_q <= words_t'(src0_words);
+            src1_words_q <= words_t'(src1_words);
+            src2_words_q <= words_t'(src2_words);
+            dst0_words_q <= words_t'(dst0_words);
+            state_q <= (check_status == ST_OK && op_keyed) ? V_LOOKUP : V_WAIT;
+          end
+          V_LOOKUP: state_q <= V_LOOKUP_RSP;
+          V_LOOKUP_RSP: begin
+            status_q <= key_status;
+            key_length_q <= key_lookup_i.length;
+            state_q <= V_WAIT;
+          end
+          V_WAIT: begin
+            if (cost_done_q) state_q <= V_DONE;
+          end
+          V_DONE: begin
+            if (finish) state_q <= V_IDLE;
+          end
+          default:  state_q <= V_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // OUTPUTS
+  logic fetched;
+
+  assign fetched = (fetch_status_q == ST_OK);
+  assign key_lookup_o = '{
+          valid: (state_q == V_LOOKUP) && !abort,
+          part: part_q,
+          slot: desc.key_slot
+      };
+  assign key_accept_o = '{valid: finish && status_q == ST_OK && op_crt, slot: desc.key_slot};
+  assign zero_valid_o = (state_q == V_DONE) && !abort && status_q == ST_OK && op_zeroize;
+  assign zero_length_o = key_length_q;
+  assign busy_o = (state_q != V_IDLE);
+  assign busy_part_o = part_q;
+
+  always_comb begin
+    done_o = '{valid: finish, part: part_q, job: job_q, next: JOB_END, status: status_q};
+    if (status_q == ST_OK) begin
+      done_o.next = op_zeroize ? JOB_ZERO : JOB_STAGE;
+    end
+
+    rec_o = '0;
+    rec_o.opcode = fetched ? desc.opcode : opcode_e'('0);
+    rec_o.tag = fetched ? desc.tag : '0;
+    rec_o.is_public = is_public;
+    rec_o.curve = desc.curve;
+    rec_o.size_bits = desc.size_bits;
+    rec_o.exp_bits = desc.exp_bits;
+    rec_o.key_slot = desc.key_slot;
+    rec_o.key_use = op_crt && status_q == ST_OK;
+    rec_o.cost = cost_q;
+    rec_o.entropy_words = entropy_words_q;
+    rec_o.src0 = desc.src0;
+    rec_o.src1 = desc.src1;
+    rec_o.src2 = desc.src2;
+    rec_o.dst0 = desc.dst0;
+    if (status_q == ST_OK) begin
+      rec_o.src0_words = src0_words_q;
+      rec_o.src1_words = src1_words_q;
+      rec_o.src2_words = src2_words_q;
+      rec_o.dst0_words = dst0_words_q;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_lookup_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_lookup_o.valid |=> state_q == V_LOOKUP_RSP || state_q == V_IDLE);
+
+  a_check_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_valid_i && check_ready_o |=> state_q == V_READ);
+`endif
+
+endmodule
