@@ -69,6 +69,29 @@ package srg_core_pkg;
     logic sel_d;         // the reduced result is in bank D
   } mmul_rsp_t;
 
+  // Cycles of a product from the accepting cycle to the done cycle, both included. The short
+  // pass of ceil(m / P) passes runs first and holds m - (passes - 1) P digits. A pass lasts m + 1
+  // cycles, or longer when its digits give the array less time than the feedback needs.
+  // MMUL_QINIT takes 12 cycles and MMUL_CLEAR 3 in the same count.
+  function automatic int unsigned mmul_cycles(int unsigned m, int unsigned num_pe);
+    int unsigned passes = 1;
+    int unsigned first_digits = m;
+    int unsigned first_period;
+    int unsigned full_period;
+    for (int unsigned i = 0; i < MAX_M; i++) begin
+      if (first_digits > num_pe) begin
+        first_digits -= num_pe;
+        passes++;
+      end
+    end
+    if (passes == 1) begin
+      return 4 * m + 9;
+    end
+    first_period = (m + 1 > 3 * first_digits + 3) ? m + 1 : 3 * first_digits + 3;
+    full_period = (m + 1 > 3 * num_pe + 3) ? m + 1 : 3 * num_pe + 3;
+    return first_period + (passes - 2) * full_period + 3 * num_pe + m + 9;
+  endfunction
+
   // ALU
   typedef enum logic [3:0] {
     ALU_MODADD = 4'd0,   // dst = (x + y) mod p
@@ -101,6 +124,15 @@ package srg_core_pkg;
     logic borrow;
   } alu_rsp_t;
 
+  // cycles from the accepting cycle to the done cycle, both included
+  function automatic int unsigned alu_cycles(alu_op_e op, int unsigned m);
+    case (op)
+      ALU_MODADD, ALU_MODSUB, ALU_MODDBL: return 2 * m + 4;
+      ALU_LMUL: return m * m + 7;
+      default: return m + 4;
+    endcase
+  endfunction
+
   // TRANSFERS
   // Moves between a core register and the ports outside the core. Host-side words are 64 bits,
   // so offsets count 64-bit words and m counts 32-bit words (always even).
@@ -127,5 +159,231 @@ package srg_core_pkg;
     logic done;
     logic error;           // key port refused the access
   } xfer_rsp_t;
+
+  localparam int unsigned XFER_TICK_W = 10;
+  localparam int unsigned ENTROPY_W = $clog2(ENTROPY_WORDS);
+
+  // cycles from the accepting cycle to the done cycle, both included
+  function automatic int unsigned xfer_cycles(xfer_op_e op, int unsigned m);
+    case (op)
+      XFER_STAGE_IN, XFER_KEY_IN: return FRAME_LEN * (m >> 1) + FRAME_LEN + 4;
+      XFER_KEY_OUT: return FRAME_LEN * (m >> 1) + FRAME_LEN + 5;
+      default: return m + 3;
+    endcase
+  endfunction
+
+  // SCRUB
+  // Every word of every core RAM is zeroed, so the scrub does not depend on the job. Counted from
+  // the cycle after the sequencer reports done to the cycle of the core's done report.
+  function automatic int unsigned scrub_cycles(srg_cfg_t cfg);
+    return OPND_REGS * max_words(cfg) + 1;
+  endfunction
+
+  // RSA COSTS
+  // Cycles a core holds an RSA job, scrub included, as the exponentiation sequencer runs it. An
+  // issued step lasts its unit's cycles plus one, a control step one cycle.
+  localparam int unsigned QINIT_CYCLES = 12;  // MMUL_QINIT, counted as mmul_cycles counts
+
+  function automatic int unsigned rsa_alu(alu_op_e op, int unsigned m);
+    return alu_cycles(op, m) + 1;
+  endfunction
+
+  function automatic int unsigned rsa_xfer(xfer_op_e op, int unsigned m);
+    return xfer_cycles(op, m) + 1;
+  endfunction
+
+  function automatic int unsigned rsa_product(int unsigned m, int unsigned num_pe);
+    return mmul_cycles(m, num_pe) + 1;
+  endfunction
+
+  // R mod N = 2^(32 m) - N
+  function automatic int unsigned rsa_reduce_r(int unsigned m);
+    return rsa_alu(ALU_ZERO, m) + rsa_alu(ALU_LSUB, m) + rsa_alu(ALU_CMP, m) + 2;
+  endfunction
+
+  // R mod N for a modulus below 2^(32 m - 1), at its longest
+  function automatic int unsigned rsa_short_r(int unsigned m, int unsigned num_pe);
+    int unsigned product, copy, doubling, top, ones, cycles;
+    product = rsa_product(m, num_pe);
+    copy = rsa_alu(ALU_COPY, m);
+    doubling = rsa_alu(ALU_MODDBL, m);
+    top = 5;
+    ones = 0;
+    for (int unsigned bit_index = 0; bit_index < M_W; bit_index++) begin
+      if (m[bit_index]) begin
+        top = bit_index + 5;
+        ones++;
+      end
+    end
+    cycles = m + 9 + rsa_alu(ALU_ZERO, m) + 4 * copy + 2 * rsa_alu(ALU_CONST, 1);
+    cycles += 32 * (doubling + 1) + doubling + top * (product + 6) + ones * product;
+    return cycles + rsa_alu(ALU_CONST, m);
+  endfunction
+
+  // R^2 mod N from R mod N
+  function automatic int unsigned rsa_square_r(int unsigned m, int unsigned num_pe);
+    int unsigned doubling;
+    doubling = rsa_alu(ALU_MODDBL, m);
+    return rsa_alu(ALU_COPY, m) + 3 + m * (doubling + 1) + 5 * (rsa_product(m, num_pe) + 1);
+  endfunction
+
+  // ceil(value / width) for a width of 1 to 6, by reciprocal multiplication
+  function automatic int unsigned rsa_digits(int unsigned value, int unsigned width);
+    int unsigned sum;
+    sum = value + width - 1;
+    case (width)
+      1: return value;
+      2: return sum >> 1;
+      3: return (sum * 43691) >> 17;
+      4: return sum >> 2;
+      5: return (sum * 52429) >> 18;
+      default: return (sum * 43691) >> 18;
+    endcase
+  endfunction
+
+  function automatic int unsigned rsa_window_width(int unsigned exp_bits, int unsigned m,
+                                                   int unsigned max_m);
+    int unsigned width;
+    if (exp_bits <= 6) width = 1;
+    else if (exp_bits <= 34) width = 2;
+    else if (exp_bits <= 121) width = 3;
+    else if (exp_bits <= 368) width = 4;
+    else if (exp_bits <= 1043) width = 5;
+    else width = 6;
+    if (width == 6 && 4 * m > max_m) width = 5;
+    if (width == 5 && 2 * m > max_m) width = 4;
+    return width;
+  endfunction
+
+  // upper bound: every digit nonzero and a short modulus
+  function automatic int unsigned rsa_modexp(int unsigned num_pe, int unsigned max_m,
+                                             int unsigned n, int unsigned exp_bits);
+    int unsigned m, width, digits, product, copy, stage, exp_words, cycles;
+    m = n >> 5;
+    width = rsa_window_width(exp_bits, m, max_m);
+    digits = rsa_digits(exp_bits, width);
+    product = rsa_product(m, num_pe);
+    copy = rsa_alu(ALU_COPY, m);
+    stage = rsa_xfer(XFER_STAGE_IN, m);
+    exp_words = (exp_bits > 64) ? 2 * ((exp_bits + 63) >> 6) : 2;
+    cycles = 2 + 3 * stage + rsa_xfer(XFER_STAGE_IN, exp_words) + QINIT_CYCLES + 1;
+    cycles += rsa_reduce_r(m) + rsa_short_r(m, num_pe) + rsa_square_r(m, num_pe);
+    cycles += product + copy + 3 + ((1 << width) - 2) * (product + copy + 1);
+    cycles += copy + 3 + 6 * digits + exp_bits * (product + 1) + digits * product;
+    return cycles + rsa_alu(ALU_CONST, m) + product + rsa_xfer(XFER_OUT, m);
+  endfunction
+
+  // one Miller-Rabin round on w words, from its first step to its return
+  function automatic int unsigned rsa_round(int unsigned num_pe, int unsigned w);
+    int unsigned product, copy, compare, cycles;
+    product = rsa_product(w, num_pe);
+    copy = rsa_alu(ALU_COPY, w);
+    compare = rsa_alu(ALU_CMP, w);
+    cycles = rsa_alu(ALU_CONST, w) + rsa_alu(ALU_LSUB, w) + w + 4 + rsa_reduce_r(w);
+    cycles += rsa_alu(ALU_MODSUB, w) + 1 + rsa_square_r(w, num_pe);
+    cycles += 2 * product + 5 * copy + 4 + 7 * (product + copy + 1);
+    return cycles + 8 * w * (5 * product + 6 * compare + 24) + 1;
+  endfunction
+
+  function automatic int unsigned rsa_witness(int unsigned num_pe, int unsigned n);
+    return 3 + 3 * rsa_xfer(XFER_STAGE_IN, n >> 5) + QINIT_CYCLES + 1 + rsa_round(num_pe, n >> 5);
+  endfunction
+
+  // both halves up to leaving Montgomery form
+  function automatic int unsigned rsa_sign_half(int unsigned num_pe, int unsigned n);
+    int unsigned m, h, even, product, copy, key_in, cycles;
+    m = n >> 5;
+    h = m >> 1;
+    even = h + (h & 1);
+    product = rsa_product(h, num_pe);
+    copy = rsa_alu(ALU_COPY, h);
+    key_in = rsa_xfer(XFER_KEY_IN, even);
+    cycles = 7 + rsa_xfer(XFER_KEY_IN, m) + rsa_xfer(XFER_STAGE_IN, m) + rsa_alu(ALU_CMP, m);
+    cycles += 6 * key_in + QINIT_CYCLES + 1 + 9 * product + 2 * rsa_xfer(XFER_KEY_OUT, even);
+    cycles += 6 * copy + rsa_alu(ALU_CONST, h) + rsa_alu(ALU_MODADD, h);
+    cycles += 14 * (product + copy + 1);
+    cycles += rsa_alu(ALU_LSUB, h) + rsa_alu(ALU_ZERO, h) + rsa_xfer(XFER_ENTROPY_IN, 2);
+    cycles += rsa_alu(ALU_LMUL, h) + rsa_alu(ALU_ZERO, m) + rsa_alu(ALU_LADD, m);
+    return cycles + (8 * h + 16) * (5 * product + 9);
+  endfunction
+
+  // Garner recombination and verify
+  function automatic int unsigned rsa_sign_second(int unsigned num_pe, int unsigned n);
+    int unsigned m, h, even, product, copy, cycles;
+    m = n >> 5;
+    h = m >> 1;
+    even = h + (h & 1);
+    product = rsa_product(m, num_pe);
+    copy = rsa_alu(ALU_COPY, m);
+    cycles = rsa_alu(ALU_ZERO, m) + 3 * rsa_alu(ALU_COPY, h) + 4 * rsa_xfer(XFER_KEY_IN, even);
+    cycles += QINIT_CYCLES + 1 + 3 * rsa_product(h, num_pe) + rsa_xfer(XFER_HO_IN, even);
+    cycles += rsa_alu(ALU_MODSUB, h) + rsa_alu(ALU_LMUL, h) + rsa_alu(ALU_LADD, m);
+    cycles += 2 * rsa_xfer(XFER_KEY_IN, m) + QINIT_CYCLES + 3 + rsa_reduce_r(m);
+    cycles += rsa_square_r(m, num_pe) + product + 3 * copy + 4 + 2 * (product + copy + 1);
+    cycles += rsa_xfer(XFER_KEY_IN, 2) + 16 * (3 * product + 7) + rsa_alu(ALU_CONST, m);
+    return cycles + product + rsa_alu(ALU_CMP, m) + 1 + rsa_xfer(XFER_OUT, m);
+  endfunction
+
+  function automatic int unsigned rsa_import(int unsigned num_pe, int unsigned n);
+    int unsigned m, h, even, half_slots, full_slots, product, copy, stage, store, prime, cycles;
+    m = n >> 5;
+    h = m >> 1;
+    even = h + (h & 1);
+    half_slots = ((n + 1023) >> 10) << 4;
+    full_slots = ((n + 511) >> 9) << 4;
+    product = rsa_product(h, num_pe);
+    copy = rsa_alu(ALU_COPY, h);
+    stage = rsa_xfer(XFER_STAGE_IN, even);
+    store = rsa_alu(ALU_ZERO, half_slots) + copy + rsa_xfer(XFER_KEY_OUT, half_slots);
+
+    // checks
+    cycles = 2 * rsa_alu(ALU_ZERO, m) + 2 * stage + rsa_xfer(XFER_STAGE_IN, m);
+    cycles += rsa_alu(ALU_LMUL, h) + rsa_alu(ALU_CMP, m) + 21 + rsa_xfer(XFER_STAGE_IN, 2);
+
+    // fields copied from the blob
+    cycles += 2 * rsa_xfer(XFER_KEY_OUT, half_slots) + 2;
+    cycles += 3 * (rsa_alu(ALU_ZERO, half_slots) + stage + rsa_xfer(XFER_KEY_OUT, half_slots));
+    cycles += 2 * (rsa_alu(ALU_ZERO, full_slots) + rsa_xfer(XFER_STAGE_IN, m));
+    cycles += 2 * rsa_xfer(XFER_KEY_OUT, full_slots);
+
+    // one prime, a Miller-Rabin round on it first
+    prime = 3 * stage + rsa_alu(ALU_ZERO, h) + rsa_xfer(XFER_ENTROPY_IN, 2) + 3;
+    prime += rsa_round(num_pe, h) + QINIT_CYCLES + 3;
+    prime += rsa_alu(ALU_CONST, h) + rsa_alu(ALU_LSUB, h);
+    prime += rsa_reduce_r(h) + rsa_square_r(h, num_pe) + 3 * store + rsa_alu(ALU_ZERO, h);
+    prime += rsa_xfer(XFER_ENTROPY_IN, 2) + product + 4 * copy + 6;
+    prime += 14 * (product + copy + 1) + (8 * h + 8) * (5 * product + 9) + 1;
+
+    // header
+    cycles += 2 * prime + rsa_alu(ALU_ZERO, 2 * SLOT_WORDS) + 2 * rsa_alu(ALU_CONST, 1);
+    return cycles + rsa_alu(ALU_COPY, 1) + rsa_xfer(XFER_KEY_OUT, 2 * SLOT_WORDS);
+  endfunction
+
+  // Charge at dispatch: exact for a private job, an upper bound for a public one. Counted from the
+  // dispatch cycle to the core's done report, both included, with the sequencer started in the
+  // dispatch cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cost_t op_cost(srg_cfg_t cfg, opcode_e opcode, size_bits_t size_bits,
+                                    size_bits_t exp_bits, crt_half_e half);
+    int unsigned n, even, steps;
+    n = int'(size_bits);
+    even = ((n >> 6) + 1) & ~32'd1;
+    case (opcode)
+      OP_RSA_MODEXP: steps = 2 + rsa_modexp(cfg.num_pe, max_words(cfg), n, int'(exp_bits));
+      OP_RSA_MR_ROUND: steps = rsa_witness(cfg.num_pe, n);
+      OP_RSA_CRT_SIGN: begin
+        steps = 2 + rsa_sign_half(cfg.num_pe, n);
+        if (half == HALF_SECOND) begin
+          steps += rsa_sign_second(cfg.num_pe, n);
+        end else begin
+          steps += rsa_xfer(XFER_HO_OUT, even);
+        end
+      end
+      OP_RSA_IMPORT: steps = 2 + rsa_import(cfg.num_pe, n);
+      default: steps = 2;
+    endcase
+    return cost_t'(steps) + cost_t'(scrub_cycles(cfg)) + cost_t'(1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -1,0 +1,254 @@
+Exponentiation core
+===================
+
+A core holds one job at a time. The sequencer (``srg_expseq``) runs the job's program and issues
+three kinds of requests: Montgomery products to ``srg_mmul``, word-serial operations to
+``srg_bnalu`` and transfers to the transfer engine. All three work on the core RAMs, addressed by
+register. When the sequencer reports done, the core zeroes its RAMs and datapath registers and
+then reports the end of the job to the scheduler.
+
+We keep every request on a fixed cycle count for its size, and the scrub takes the same number of
+cycles for every job, so the time a private job holds a core depends only on its operation and
+size.
+
+RAMs
+----
+
+Let ``M`` be ``max_operand_bits / 32`` (128 at the default build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Type
+     - Words
+     - Contents
+   * - modulus
+     - single-port
+     - 2M
+     - slot 0 at 0, slot 1 at M
+   * - operand A, B
+     - single-port
+     - 8M each
+     - eight registers each
+   * - result C, D
+     - 1R1W
+     - 4M each
+     - four registers each
+
+Word ``w`` of a register reference ``(bank, index, base)`` is at ``index * M + base + w`` of the
+bank's RAM. A product writes its result register in C and the same register in D (C - p), and the
+sequencer keeps track of the bank holding the reduced value.
+
+Port mapping
+------------
+
+The core turns every logical stream into a RAM port access by adding the register address and
+selecting the RAM from the request's bank. The requests are latched at their handshake, so the
+mapping stays fixed while a request runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Reads
+     - Writes
+   * - multiplier
+     - modulus slot, B source, A source, feedback register
+     - feedback register, result in C and in D
+   * - ALU
+     - x, y, modulus slot
+     - destination register
+   * - transfer engine
+     - target register
+     - target register or modulus slot
+   * - exponent reads
+     - A or B, address within the bank
+     -
+   * - scrub
+     -
+     - every RAM
+
+A single-port RAM serves one read or one write a cycle. A 1R1W RAM serves one read and one write.
+There is no arbitration. A second claim on a port in the same cycle is a sequencing fault, and an
+assertion in ``srg_core_rams`` reports it. The sequencer must therefore place concurrent streams
+in different RAMs, for example an ALU operation on A and C beside a squaring of a B register.
+Exponent reads are issued only while no request runs.
+
+The pass feedback of a product has m + 1 words. At m = M its top word would fall on word 0 of the
+next register (or past the end of the bank), so the core keeps that one word in a flop and serves
+it in place of the RAM. The feedback register therefore needs only M words in its bank.
+
+ALU
+---
+
+The ALU reads word ``i`` of its operands in one cycle, registers the read data in the next, and
+computes and registers the result word in the third. The write goes out in the fourth cycle. Add
+and subtract chains keep their carry in a flop from word to word. The shift walks the words from
+the top down, so the bit shifted in comes from the word read before.
+
+Modular operations run two passes over the words. The first pass computes only the final carries
+of ``x + y`` and ``x + y - p`` (or of ``x - y``), and the second pass writes the chosen value word
+by word. We took this over writing both candidates to C and D because the result then lands in
+exactly the destination register, in any bank, and the sequencer does not track a second bank for
+ALU results. It costs m cycles per operation, which is small against the products.
+
+The long multiply walks the columns of the schoolbook product, one 32x32 product a cycle. The
+product is split into four 16x16 partial products in one stage and summed in the next. The
+accumulator keeps the low and high halves of the products in two sums with guard bits, and at the
+end of a column it writes the low word and carries the rest into the next column. The result has
+2m words at words 0 to 2m - 1 of the destination, which reach into the next register when m is
+above M / 2.
+
+Operation rules, checked by assertions:
+
+- x and y must be in different RAMs when both are read.
+- A destination in A or B must not be in the bank of an operand it reads.
+- The long multiply's destination must differ from x and y.
+- Modular operations expect x and y below p.
+
+.. list-table:: ALU operations (cycles from the accepting cycle to ``done``, both included)
+   :header-rows: 1
+
+   * - Operation
+     - Result
+     - Flags
+     - Cycles
+   * - ``ALU_MODADD``
+     - (x + y) mod p
+     -
+     - 2m + 4
+   * - ``ALU_MODSUB``
+     - (x - y) mod p
+     -
+     - 2m + 4
+   * - ``ALU_MODDBL``
+     - 2x mod p
+     -
+     - 2m + 4
+   * - ``ALU_CMP``
+     - no write
+     - ``less`` (x < y), ``equal``
+     - m + 4
+   * - ``ALU_COPY``
+     - x
+     -
+     - m + 4
+   * - ``ALU_SHR``
+     - x >> 1
+     -
+     - m + 4
+   * - ``ALU_CONST``
+     - constant in word 0, zero above
+     -
+     - m + 4
+   * - ``ALU_ZERO``
+     - 0
+     -
+     - m + 4
+   * - ``ALU_LADD``
+     - (x + y) mod 2^32m
+     - ``borrow`` holds the carry out
+     - m + 4
+   * - ``ALU_LSUB``
+     - (x - y) mod 2^32m
+     - ``borrow``
+     - m + 4
+   * - ``ALU_LMUL``
+     - x y, 2m words
+     -
+     - m^2 + 7
+
+``req_ready`` is low from the cycle after the handshake through the ``done`` cycle. The flags are
+zeroed when an operation is accepted, are valid from its ``done`` until the next operation is
+accepted, and read zero after a clear.
+
+Transfers
+---------
+
+Host-side words are 64 bits. Each one becomes two RAM words, low half first, and offsets count
+64-bit words.
+
+The staging and key store ports are used only on the core's own frame phase, one 64-bit word per
+frame. Read data may return up to ``FRAME_LEN`` cycles after the request, and the engine writes it
+to the RAM at a fixed distance from the request, so neither the RAM port use nor the transfer time
+follows the latency. A transfer ends on a fixed cycle whatever frame phase it was accepted on, so
+it does not depend on when the sequencer issues it.
+
+- The staging address is the job's ``stage_base`` plus the offset plus the word count, wrapping at
+  ``STAGE_WORDS``.
+- Key words are read from slot ``key_slot + offset / 8``, word ``offset mod 8``, onwards. An error
+  response on any word sets ``error`` in the transfer's response, and the words read as zero.
+- The output slot, the hand-over entry and the entropy buffer take one 64-bit word every two
+  cycles.
+
+.. list-table:: Transfers (cycles from the accepting cycle to ``done``, both included, n = m / 2)
+   :header-rows: 1
+
+   * - Operation
+     - From
+     - To
+     - Cycles
+   * - ``XFER_STAGE_IN``
+     - staging
+     - register or modulus slot
+     - 5n + 9
+   * - ``XFER_KEY_IN``
+     - key store
+     - register or modulus slot
+     - 5n + 9
+   * - ``XFER_KEY_OUT``
+     - register
+     - key store
+     - 5n + 10
+   * - ``XFER_OUT``
+     - register
+     - output slot
+     - m + 3
+   * - ``XFER_HO_OUT``
+     - register
+     - hand-over entry
+     - m + 3
+   * - ``XFER_HO_IN``
+     - hand-over entry
+     - register
+     - m + 3
+   * - ``XFER_ENTROPY_IN``
+     - entropy buffer
+     - register
+     - m + 3
+
+The entropy buffer holds ``ENTROPY_WORDS`` words, filled in arrival order from the dispatch on.
+
+Job timing and scrub
+--------------------
+
+A job is dispatched on ``FRAME_DISPATCH_PHASE`` while ``idle_o`` is high, and the sequencer starts
+in that cycle. ``done_o.used`` counts every cycle from the dispatch cycle to the cycle of
+``done_valid_o``, both included, and ``idle_o`` rises in the next cycle.
+
+The scrub starts in the cycle after the sequencer's ``done``. Its first cycle issues
+``MMUL_CLEAR`` and clears the ALU, the transfer engine and the entropy buffer. The response to
+``MMUL_CLEAR`` is not passed to the sequencer. It then writes zero
+to one address of every RAM per cycle, all RAMs in parallel, over the depth of the operand banks.
+We zero every word rather than the words a job can reach, because packed registers (``base``) can
+place a job's values anywhere in a bank.
+
+.. code-block:: text
+
+   scrub_cycles = 8 M + 1
+   used         = (sequencer done cycle - dispatch cycle + 1) + scrub_cycles
+
+The sequencer must report done only after its last request has finished. An assertion checks
+this, because a request still running would delay the scrub.
+
+An ``abort_i`` pulse is held until the job ends. The sequencer stops at its next instruction
+boundary, which is at most one product away, and the core then scrubs as usual and reports the job
+with ``aborted`` set and the cycles it used. An abort that arrives during the scrub marks the job
+aborted without shortening the scrub.
+
+Verification
+------------
+
+``make test-bnalu`` runs the ALU alone against a Python model, 434 cases over every operation at m
+from 1 to 128, and checks each result, flag, write count and cycle count.

@@ -1,0 +1,365 @@
+RSA operation costs
+===================
+
+Every RSA job runs on one core under its exponentiation sequencer (``srg_expseq``). The sequencer
+steps through a fixed program for the operation, held as a constant table. A step either issues one
+request to the multiplier, the ALU or the transfer engine and waits for its done, or it is a short
+control step (jump, counter load, exponent digit). Only one request is in flight at a time, so a
+job's time is the sum of its steps, and each step has a fixed duration for its operand size. The
+private programs (``RSA_CRT_SIGN`` halves, ``RSA_IMPORT`` and ``RSA_MR_ROUND`` without ``PUBLIC``)
+take no branch on data, so their cost is exact. ``RSA_MODEXP`` and a public ``RSA_MR_ROUND`` branch
+on data and are charged an upper bound.
+
+This note gives the programs as far as the cost and the results depend on them, and the cost of
+every operation in closed form. ``srg_core_pkg::op_cost`` computes the charge from the same
+formulas.
+
+Sequencer
+---------
+
+The sequencer works on register references. Operand registers (banks A and B) are M = n_max / 32
+words apart, and a window table is packed at a stride of the product size from word 0 of both
+banks, entry ``d`` in bank A for even ``d`` and bank B for odd ``d``. A result register lives in
+bank C or D, and the sequencer records which bank holds it from the multiplier's ``sel_d`` and from
+the bank it gives the ALU. Result register 3 is kept free for the multiplier's pass feedback, in the
+result bank that the product does not read.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``start_i``, ``dispatch_i``
+     - in
+     - start of a job, in the dispatch cycle
+   * - ``abort_i``
+     - in
+     - the job ends at the next step boundary with ``FAULT``
+   * - ``busy_o``, ``done_o``, ``status_o``, ``result_o``
+     - out
+     - ``done_o`` is one cycle, with the status and result code
+   * - ``mmul_*``, ``alu_*``, ``xfer_*``
+     - out, in
+     - valid/ready requests and their done responses
+   * - ``exp_rd_o``, ``exp_bank_o``, ``exp_rdata_i``
+     - out, in
+     - operand bank read for exponent words and key checks, data on the next cycle, only while no
+       request is in flight
+
+Every unit must accept a request in the cycle it is offered, which the sequencer asserts.
+
+Window widths
+~~~~~~~~~~~~~
+
+``RSA_MODEXP`` uses a k-ary window whose width follows the exponent length ``l`` by the table of
+optimal window sizes of "Modular Exponentiation by 2^k-Numeral System" (Table 3):
+
+.. list-table::
+   :header-rows: 1
+
+   * - l
+     - 2 to 6
+     - 7 to 34
+     - 35 to 121
+     - 122 to 368
+     - 369 to 1,043
+     - 1,044 and above
+   * - k
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+
+The 2^k - 1 table entries and the exponent share 16 operand registers, so k is capped at 5 when
+m > M / 4 and at 4 when m > M / 2. The exponent is cut into digits from its top bit down, and the
+lowest digit holds the remaining l - (D - 1) k bits, with D = ceil(l / k). Each digit costs its
+width in squarings and, unless it is zero, one multiplication. The first digit squares the
+Montgomery form of 1.
+
+``RSA_CRT_SIGN`` uses a fixed 4-bit window with a 16-entry table, and every window does four
+squarings and one multiplication, digit 0 included. The verify step and the import use the same
+form of window over 32 exponent bits (2-bit in the verify, 4-bit in the import).
+
+Miller-Rabin
+~~~~~~~~~~~~
+
+The round computes a^(w-1) over all n bits of w - 1 with a fixed 4-bit window whose table holds the
+odd powers. The multiplication of a window with digit ``d`` follows its (4 - t)th squaring, where t
+is the number of trailing zeros of ``d`` (t = 0 for a zero digit), so every bit position from s
+down is an exact value of the chain, where w - 1 = 2^s d. After every product the value is
+compared with w - 1, and after each multiplication also with 1. The round passes (result code 1)
+when x = 1 at position s, or x = w - 1 at some position from s down to 1. On a ``PUBLIC`` job the
+round ends at the first compare that passes it.
+
+A candidate below 2^(n-1) completes with ``OUT_OF_RANGE``, on public and private jobs alike. The
+round is a subroutine, which the import also runs on each prime.
+
+RSA-CRT halves
+~~~~~~~~~~~~~~
+
+The first half works modulo p and the second modulo q. Each half runs in this order:
+
+- compares the message x with N and ends with ``OUT_OF_RANGE`` when x >= N,
+- squares its blinding pair (r^e R, r^-1 R) in Montgomery form and writes both values back to the
+  key record,
+- reduces x into Montgomery form from its two halves, with R^3 = R^2 R^2 / R from the stored R^2,
+- multiplies by the pair's r^e, builds the table and runs the window over d' = dp + r (p - 1), with
+  r the first entropy word of the half (n/2 + 64 exponent bits),
+- multiplies by r^-1 and leaves Montgomery form.
+
+The first half writes s_p to its CRT hand-over entry as ceil(n / 128) 64-bit words. The second half
+then reduces s_q modulo p with one product, computes s = s_q + q ((s_p - s_q) qinv mod p), computes
+R^2 mod N, raises s to the 32-bit e from the key header with the fixed window and compares the
+result with x. A mismatch ends the job with ``VERIFY_FAIL`` and nothing is written to the output
+slot. Result code 0.
+
+Key import
+~~~~~~~~~~
+
+The import checks, in this order, that N = p q, that p, q and N fill exactly n/2, n/2 and n bits,
+and that e is odd, at least 3 and below 2^32. The blob's half-size fields are ceil(n / 128) 64-bit
+words each. A failed check ends the job with ``KEY_INVALID`` before the key store is written. The
+fields from the blob are then written in field order with every slot filled (padding words are
+zero). Each prime, p first, then gets one Miller-Rabin round, after which its R^2 and blinding pair
+are written. The pair of p uses entropy word 0 as r and that of q word 1, with r^-1 = r^(p-2) by the
+4-bit window, and the same r is the witness of the round. A prime that fails its round ends the job
+with ``KEY_INVALID``. The slots written so far keep their data, but the header, written last, is
+not.
+
+Cost
+----
+
+A job holds its core from the dispatch cycle to the core's done report, both counted:
+
+  cost = L + S + 1
+
+where L counts the cycles from the dispatch cycle, in which the sequencer starts, to the cycle of
+its ``done_o``, and S = ``scrub_cycles(cfg)`` = 8 M + 1. L is two cycles (start and end step) plus
+the durations of the steps run:
+
+.. list-table:: Step durations
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - product of w words (``MMUL_MUL``, ``MMUL_SQR``)
+     - p(w) = ``mmul_cycles(w, P)`` + 1
+   * - quotient setup (``MMUL_QINIT``)
+     - q = ``QINIT_CYCLES`` + 1 = 13
+   * - ALU operation ``op`` on w words
+     - a(op, w) = ``alu_cycles(op, w)`` + 1
+   * - transfer ``op`` of w 32-bit words
+     - x(op, w) = ``xfer_cycles(op, w)`` + 1
+   * - jump, counter or register load, call, return, witness flag
+     - 1
+   * - exponent digit, key field check
+     - 4
+   * - exponent scan over w words (trailing zeros or bit length)
+     - w + 2
+
+The unit functions count from the accepting cycle to the done cycle, both included, and the step
+adds the cycle that starts it. The transfer counts do not depend on the frame phase.
+
+We write n for ``size_bits``, m = n / 32, h = m / 2, e_h for h rounded up to even, l for
+``exp_bits``, P for the processing elements per core, f_h = 16 ceil(n / 1024) and f_f = 16 ceil(n /
+512). Two blocks recur:
+
+  R(w) = a(ZERO, w) + a(LSUB, w) + a(CMP, w) + 2
+
+  Q(w) = a(COPY, w) + 3 + w (a(MODDBL, w) + 1) + 5 (p(w) + 1)
+
+R(w) forms R mod N = 2^(32 w) - N for a modulus of at least 2^(32 w - 1), and Q(w) gets R^2 mod N
+from it with w doublings and five squarings. One Miller-Rabin round on w words, from its first step
+to its return, takes
+
+  M(w) = a(CONST, w) + a(LSUB, w) + w + 4 + R(w) + a(MODSUB, w) + 1 + Q(w) + 2 p(w) +
+  5 a(COPY, w) + 4 + 7 (p(w) + a(COPY, w) + 1) + 8 w (5 p(w) + 6 a(CMP, w) + 24) + 1
+
+RSA_MODEXP
+~~~~~~~~~~
+
+  L = 2 + A + F + B + C + E
+
+  A = 4 + 3 x(STAGE_IN, m) + x(STAGE_IN, e) + q + a(ZERO, m) + a(LSUB, m) + a(CMP, m) + Q(m)
+
+  B = p(m) + a(COPY, m) + 3 + (2^k - 2) (p(m) + a(COPY, m) + 1)
+
+  C = a(COPY, m) + 3 + 6 D + l (p(m) + 1) + (D - Z) p(m)
+
+  E = a(CONST, m) + p(m) + x(OUT, m)
+
+with e = 2 max(1, ceil(l / 64)) and Z the number of zero digits. F is zero for a modulus N of at
+least 2^(n-1). A shorter modulus of ``len`` bits gets R mod N in Montgomery form over its own
+w = ceil(len / 32) words, starting from 2^(len-1):
+
+  F = m + 9 + a(ZERO, w) + 3 a(COPY, w) + a(COPY, m) + 2 a(CONST, 1) + c (a(MODDBL, w) + 1) +
+  a(MODDBL, w) + t (p(w) + 6) + u p(w) + a(CONST, w)
+
+with c = 32 w - len + 1, t = floor(log2 m) + 5 and u the number of one bits of m. The charge takes
+Z = 0 and F at w = m and c = 32, and the unused part is refunded.
+
+RSA_MR_ROUND
+~~~~~~~~~~~~
+
+  L = 3 + 3 x(STAGE_IN, m) + q + M(m)
+
+This is exact without ``PUBLIC`` and is the charge with it. The 8 m windows run from the top, and a
+window is its digit step followed by four loop steps, the loop step holding the multiplication
+running a further p(m) + 2 a(CMP, m) + 3 cycles:
+
+- digit step, 4,
+- squaring, p(m), compare with w - 1, a(CMP, m), witness flag, 1, exit jump, 1, product jump, 1,
+- in the step after the (4 - t)th squaring: multiplication, p(m), compare with 1, a(CMP, m),
+  witness flag, 1, compare with w - 1, a(CMP, m), witness flag, 1, exit jump, 1,
+- loop jump, 1, and after the fourth step the window jump, 1.
+
+A public round that passes ends at the exit jump after the passing flag, which is then followed by
+the return (1) and the end step.
+
+RSA_CRT_SIGN
+~~~~~~~~~~~~
+
+Both halves share H, the part up to leaving Montgomery form:
+
+  H = 7 + x(KEY_IN, m) + x(STAGE_IN, m) + a(CMP, m) + 6 x(KEY_IN, e_h) + q + 9 p(h) +
+  2 x(KEY_OUT, e_h) + 6 a(COPY, h) + a(CONST, h) + a(MODADD, h) + 14 (p(h) + a(COPY, h) + 1) +
+  a(LSUB, h) + a(ZERO, h) + x(ENTROPY_IN, 2) + a(LMUL, h) + a(ZERO, m) + a(LADD, m) +
+  (8 h + 16) (5 p(h) + 9)
+
+  L_first = 2 + H + x(HO_OUT, e_h)
+
+  L_second = 2 + H + G + V
+
+  G = a(ZERO, m) + 3 a(COPY, h) + 4 x(KEY_IN, e_h) + q + 3 p(h) + x(HO_IN, e_h) + a(MODSUB, h) +
+  a(LMUL, h) + a(LADD, m)
+
+  V = 2 x(KEY_IN, m) + q + 2 + R(m) + Q(m) + p(m) + 3 a(COPY, m) + 4 + 2 (p(m) + a(COPY, m) + 1) +
+  x(KEY_IN, 2) + 16 (3 p(m) + 7) + a(CONST, m) + p(m) + a(CMP, m) + 1 + x(OUT, m)
+
+G is the Garner step and V the verify. Both are exact, and the job's charge is their sum.
+
+RSA_IMPORT
+~~~~~~~~~~
+
+  L = 2 + V + F + 2 K + T
+
+  V = 2 a(ZERO, m) + 2 x(STAGE_IN, e_h) + x(STAGE_IN, m) + a(LMUL, h) + a(CMP, m) + 21 +
+  x(STAGE_IN, 2)
+
+  F = 2 x(KEY_OUT, f_h) + 3 (a(ZERO, f_h) + x(STAGE_IN, e_h) + x(KEY_OUT, f_h)) +
+  2 (a(ZERO, f_f) + x(STAGE_IN, m) + x(KEY_OUT, f_f)) + 2
+
+  K = 3 x(STAGE_IN, e_h) + 2 a(ZERO, h) + 2 x(ENTROPY_IN, 2) + 3 + M(h) + q + a(CONST, h) +
+  a(LSUB, h) + 2 + R(h) + Q(h) + 3 U + p(h) + 4 a(COPY, h) + 6 + 14 (p(h) + a(COPY, h) + 1) +
+  (8 h + 8) (5 p(h) + 9) + 1
+
+  U = a(ZERO, f_h) + a(COPY, h) + x(KEY_OUT, f_h)
+
+  T = a(ZERO, 16) + 2 a(CONST, 1) + a(COPY, 1) + x(KEY_OUT, 16)
+
+K is the work for one prime (its round, then R^2, r^e and r^-1, each written with U) and T the
+header. A prime that fails its round ends the job after the jump that follows the round, which
+comes after the prime's first transfers and its round: 3 + 2 x(STAGE_IN, e_h) + a(ZERO, h) +
+x(ENTROPY_IN, 2) + q + M(h) of its K, counted from the start of K.
+
+Early ends
+~~~~~~~~~~
+
+A job that ends early is refunded to the cycles it used. L then is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Status
+     - L
+   * - opcode other than the four RSA operations
+     - ``UNSUPPORTED``
+     - 2
+   * - ``RSA_MODEXP`` without ``PUBLIC``, ``RSA_CRT_SIGN`` without a half
+     - ``BAD_FIELD``
+     - 3
+   * - ``RSA_MODEXP`` with l > n
+     - ``BAD_SIZE``
+     - 4
+   * - message at or above N
+     - ``OUT_OF_RANGE``
+     - 4 + x(KEY_IN, m) + x(STAGE_IN, m) + a(CMP, m)
+   * - Miller-Rabin candidate below 2^(n-1)
+     - ``OUT_OF_RANGE``
+     - 8 + 3 x(STAGE_IN, m) + q + a(CONST, m) + 2 a(LSUB, m) + a(ZERO, m) + a(CMP, m) + m
+   * - verify mismatch
+     - ``VERIFY_FAIL``
+     - L_second - x(OUT, m)
+   * - import check failed
+     - ``KEY_INVALID``
+     - 2 plus the steps of V run, up to the jump after the failing check
+   * - transfer refused by the key port
+     - ``KEY_SLOT``
+     - 1 plus the steps run, up to the refused transfer
+   * - ``abort_i`` seen
+     - ``FAULT``
+     - 2 plus the steps started before it was seen
+
+The import checks in V run in this order, each followed by its jump (1 cycle): compare of p q
+with N (a(CMP, m)), then the top-bit checks of p, q and N (4 each), then the load of e
+(x(STAGE_IN, 2)) and its check (4).
+
+Figures
+~~~~~~~
+
+Costs of the default build (P = 8, M = 128, S = 1,025), computed from the formulas above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - first half
+     - second half
+     - Miller-Rabin
+     - import
+     - modexp, e = 65537, used
+     - modexp, l = 17, charged
+     - modexp, l = n, charged
+   * - 512
+     - 20,363
+     - 26,303
+     - 71,816
+     - 79,153
+     - 4,270
+     - 7,049
+     - 56,268
+   * - 1,024
+     - 61,072
+     - 74,381
+     - 280,832
+     - 257,409
+     - 8,646
+     - 14,260
+     - 220,697
+   * - 2,048
+     - 234,968
+     - 278,609
+     - 1,659,272
+     - 1,018,449
+     - 26,406
+     - 41,899
+     - 1,408,831
+   * - 4,096
+     - 1,486,772
+     - 1,649,313
+     - 11,646,104
+     - 6,255,745
+     - 95,718
+     - 147,322
+     - 10,866,696
+
+An RSA-2048 signature holds cores for 513,577 cycles, which gives 747 signatures per second on four
+cores at 96 MHz.
+
+The formulas were checked cycle for cycle against the sequencer at 256, 512, 576 and 1,024 bits in
+a unit testbench with behavioural multiplier, ALU and transfer models that keep the package's
+cycle counts. The larger sizes are computed, not simulated.

@@ -1,0 +1,754 @@
+// Microprogrammed RSA exponentiation sequencer of one core.
+module srg_expseq
+  import srg_pkg::*;
+  import srg_core_pkg::*;
+  import srg_expseq_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter type dispatch_t = srg_pkg::dispatch_t,
+    parameter type mmul_req_t = srg_core_pkg::mmul_req_t,
+    parameter type mmul_rsp_t = srg_core_pkg::mmul_rsp_t,
+    parameter type alu_req_t = srg_core_pkg::alu_req_t,
+    parameter type alu_rsp_t = srg_core_pkg::alu_rsp_t,
+    parameter type xfer_req_t = srg_core_pkg::xfer_req_t,
+    parameter type xfer_rsp_t = srg_core_pkg::xfer_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // JOB
+    input  logic            start_i,     // one cycle, on the dispatch phase of the frame
+    // The core keeps the bookkeeping fields and the hand-over entry.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dispatch_t       dispatch_i,  // valid with start_i
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            abort_i,     // seen at the next instruction boundary
+    output logic            busy_o,
+    output logic            done_o,      // one cycle
+    output status_e         status_o,    // valid with done_o
+    output logic      [7:0] result_o,    // valid with done_o
+
+    // MULTIPLIER
+    output logic      mmul_valid_o,
+    input  logic      mmul_ready_i,
+    output mmul_req_t mmul_req_o,
+    input  mmul_rsp_t mmul_rsp_i,
+
+    // ALU
+    output logic     alu_valid_o,
+    input  logic     alu_ready_i,
+    output alu_req_t alu_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  alu_rsp_t alu_rsp_i,    // no program reads the borrow
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // TRANSFERS
+    output logic      xfer_valid_o,
+    input  logic      xfer_ready_i,
+    output xfer_req_t xfer_req_o,
+    input  xfer_rsp_t xfer_rsp_i,
+
+    // EXPONENT READ
+    // Issued only while no product, ALU operation or transfer is in flight.
+    output ram_rd_t exp_rd_o,
+    output bank_e   exp_bank_o,  // BANK_A or BANK_B
+    input  digit_t  exp_rdata_i  // cycle after exp_rd_o
+);
+
+  localparam int unsigned M = max_words(CFG);
+  localparam int unsigned K_W = 3;
+
+  typedef logic [K_W-1:0] width_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_RUN,    // instruction in pc_q starts
+    ST_ISSUE,  // request offered
+    ST_WAIT,   // request accepted, waiting for done
+    ST_DIGIT,
+    ST_SCAN,
+    ST_CHECK
+  } state_e;
+
+  // JOB CONSTANTS
+  sizes_t                    sizes_q;
+  logic                      public_q;
+  crt_half_e                 half_q;
+  size_bits_t                exp_bits_q;
+  width_t                    k_q;
+
+  // SEQUENCER STATE
+  state_e                    state_q;
+  pc_t                       pc_q;
+  pc_t        [         1:0] return_q;  // two-deep call stack
+  pc_t                       entry;
+  uinst_t                    inst;
+  logic       [RES_REGS-1:0] in_d_q;  // result register lives in bank D
+  logic                      acc_q;  // ACC is R1, TMP is R0
+  count_t                    count_q;
+  slot_idx_t                 table_q;
+  slot_idx_t                 table_max_q;
+  logic                      table_odd_q;
+  pos_t                      pos_q;
+  width_t                    width_q;
+  slot_idx_t                 digit_slot_q;
+  logic                      digit_zero_q;
+  logic       [         2:0] shift_q;
+  ram_addr_t                 exp_addr_q;
+  bank_e                     exp_bank_q;
+  ram_addr_t                 read_addr_q;
+  logic       [         1:0] read_phase_q;  // DIGIT and CHECK reads
+  logic                      pass_q;
+  bank_e                     check_bank_q;
+  digit_t                    low_q;
+  pos_t                      zeros_q;
+  pos_t                      length_q;
+  logic                      found_q;
+  logic                      witness_q;
+  logic                      decided_q;
+  logic                      less_q;
+  logic                      equal_q;
+  logic                      abort_q;
+  words_t                    scan_q;
+  logic                      done_q;
+  status_e                   status_q;
+  logic       [         7:0] result_q;
+
+  logic                      mmul_valid_q;
+  mmul_req_t                 mmul_req_q;
+  logic                      alu_valid_q;
+  alu_req_t                  alu_req_q;
+  logic                      xfer_valid_q;
+  xfer_req_t                 xfer_req_q;
+
+  // WINDOW WIDTH
+  // Optimal widths of "Modular Exponentiation by 2^k-Numeral System" (Table 3), capped so that
+  // 2^k - 1 entries and the exponent fit 16 registers of M words.
+  function automatic width_t window_width(size_bits_t exp_bits, words_t words);
+    width_t width;
+    if (exp_bits <= 6) width = 3'd1;
+    else if (exp_bits <= 34) width = 3'd2;
+    else if (exp_bits <= 121) width = 3'd3;
+    else if (exp_bits <= 368) width = 3'd4;
+    else if (exp_bits <= 1043) width = 3'd5;
+    else width = 3'd6;
+    if (width == 3'd6 && 32'(words) > M / 4) width = 3'd5;
+    if (width == 3'd5 && 32'(words) > M / 2) width = 3'd4;
+    return width;
+  endfunction
+
+  // SCANNED LENGTH
+  // r_top is the position of the top bit of 32 m, the exponent of R.
+  pos_t   r_top;
+  pos_t   top_bit;
+  count_t fill_count;
+
+  always_comb begin
+    r_top = '0;
+    for (int bit_index = 0; bit_index < M_W; bit_index++) begin
+      if (sizes_q.m[bit_index]) begin
+        r_top = pos_t'(bit_index + 5);
+      end
+    end
+  end
+
+  assign top_bit = length_q - pos_t'(1);
+  assign fill_count = (count_t'(sizes_q.work) << 5) - count_t'(length_q) + count_t'(1);
+
+  // DECODE
+  words_t          op_words;
+  resolved_t       sel_x;
+  logic            dst_result;
+  logic      [1:0] dst_index;
+  bank_e           alu_dst_bank;
+  logic            xfer_into;
+  mmul_req_t       mmul_req;
+  alu_req_t        alu_req;
+  xfer_req_t       xfer_req;
+
+  srg_expseq_rom u_rom (
+      .opcode_i(dispatch_i.job.opcode),
+      .entry_o (entry),
+      .pc_i    (pc_q),
+      .word_o  (inst)
+  );
+
+  srg_expseq_decode #(
+      .mmul_req_t(mmul_req_t),
+      .alu_req_t (alu_req_t),
+      .xfer_req_t(xfer_req_t)
+  ) u_decode (
+      .inst_i        (inst),
+      .sizes_i       (sizes_q),
+      .half_i        (half_q),
+      .pass_i        (pass_q),
+      .acc_i         (acc_q),
+      .in_d_i        (in_d_q),
+      .digit_slot_i  (digit_slot_q),
+      .table_i       (table_q),
+      .top_bit_i     (top_bit),
+      .op_words_o    (op_words),
+      .sel_x_o       (sel_x),
+      .dst_result_o  (dst_result),
+      .dst_index_o   (dst_index),
+      .alu_dst_bank_o(alu_dst_bank),
+      .xfer_into_o   (xfer_into),
+      .mmul_req_o    (mmul_req),
+      .alu_req_o     (alu_req),
+      .xfer_req_o    (xfer_req)
+  );
+
+  // EXPONENT DIGITS
+  ram_addr_t       register_addr;  // word 0 of the register named by x
+  ram_addr_t       check_addr;
+  logic            check_pass;
+  width_t          digit_width;
+  pos_t            digit_pos;
+  ram_addr_t       digit_addr;
+  logic      [5:0] window_digit;
+  slot_idx_t       window_index;
+  logic      [2:0] window_shift;
+
+  always_comb begin
+    digit_width = (inst.imm == '0) ? k_q : width_t'(inst.imm);
+    if (pos_q < pos_t'(digit_width)) begin
+      digit_width = width_t'(pos_q);
+    end
+  end
+
+  assign digit_pos  = pos_q - pos_t'(digit_width);
+  assign digit_addr = exp_addr_q + ram_addr_t'(digit_pos >> 5);
+
+  srg_expseq_window u_window (
+      .low_i   (low_q),
+      .high_i  (exp_rdata_i),
+      .offset_i(pos_q[4:0]),
+      .width_i (width_q),
+      .odd_i   (udigit_e'(inst.op) == DG_ODD),
+      .digit_o (window_digit),
+      .index_o (window_index),
+      .shift_o (window_shift)
+  );
+
+  // The port is driven from registers only, so the core's RAM select sees it early.
+  always_comb begin
+    exp_rd_o   = '0;
+    exp_bank_o = (state_q == ST_CHECK) ? check_bank_q : exp_bank_q;
+    if ((state_q == ST_DIGIT || state_q == ST_CHECK) && read_phase_q != 2'd2) begin
+      exp_rd_o.en   = 1'b1;
+      exp_rd_o.addr = read_addr_q + ram_addr_t'(read_phase_q[0]);
+    end else if (state_q == ST_SCAN && scan_q != sizes_q.work) begin
+      exp_rd_o.en   = 1'b1;
+      exp_rd_o.addr = exp_addr_q + ram_addr_t'(scan_q);
+    end
+  end
+
+  // KEY CHECKS
+  assign register_addr = ram_addr_t'(sel_x.where.index) * ram_addr_t'(M) + sel_x.where.base;
+  assign check_addr = register_addr + ram_addr_t'(op_words) - ram_addr_t'(1);
+
+  always_comb begin
+    if (ucheck_e'(inst.op) == CK_EXPONENT) begin
+      check_pass = low_q[0] && (low_q != digit_t'(1)) && (exp_rdata_i == '0);
+    end else begin
+      check_pass = low_q[DIGIT_W-1] && (!op_words[0] || exp_rdata_i == '0);
+    end
+  end
+
+  // WORD SCANS
+  function automatic pos_t word_length(digit_t word);
+    pos_t length;
+    length = '0;
+    for (int bit_index = 0; bit_index < DIGIT_W; bit_index++) begin
+      if (word[bit_index]) begin
+        length = pos_t'(bit_index + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic pos_t word_zeros(digit_t word);
+    pos_t zeros;
+    zeros = pos_t'(DIGIT_W);
+    for (int bit_index = DIGIT_W - 1; bit_index >= 0; bit_index--) begin
+      if (word[bit_index]) begin
+        zeros = pos_t'(bit_index);
+      end
+    end
+    return zeros;
+  endfunction
+
+  // CONDITIONS
+  logic jump_taken;
+  count_t count_next;
+  slot_idx_t table_next;
+  pos_t witness_pos;
+
+  assign count_next  = count_q - count_t'(1);
+  assign table_next  = table_q + (table_odd_q ? slot_idx_t'(2) : slot_idx_t'(1));
+  assign witness_pos = pos_q + pos_t'(count_next);
+
+  always_comb begin
+    case (ujump_e'(inst.op))
+      J_ALWAYS: jump_taken = 1'b1;
+      J_LOOP: jump_taken = count_next != '0;
+      J_TABLE: jump_taken = table_next <= table_max_q;
+      J_TABLE_DONE: jump_taken = table_q > table_max_q;
+      J_DIGIT_ZERO: jump_taken = digit_zero_q;
+      J_POS_ZERO: jump_taken = pos_q == '0;
+      J_POS_NZ: jump_taken = pos_q != '0;
+      J_NOT_LESS: jump_taken = !less_q;
+      J_NOT_EQUAL: jump_taken = !equal_q;
+      J_NOT_PUBLIC: jump_taken = !public_q;
+      J_FIRST_HALF: jump_taken = half_q == HALF_FIRST;
+      J_NO_MUL: jump_taken = count_next != count_t'(shift_q);
+      J_EXIT_EARLY: jump_taken = public_q && decided_q;
+      J_LONG_EXP: jump_taken = exp_bits_q > sizes_q.size_bits;
+      J_NOT_HALF: jump_taken = half_q == HALF_NONE;
+      J_NEXT_PASS: jump_taken = !pass_q;
+      default: jump_taken = 1'b0;
+    endcase
+  end
+
+  function automatic status_e end_status(uend_e code);
+    case (code)
+      E_OUT_OF_RANGE: return ST_OUT_OF_RANGE;
+      E_VERIFY_FAIL: return ST_VERIFY_FAIL;
+      E_UNSUPPORTED: return ST_UNSUPPORTED;
+      E_BAD_FIELD: return ST_BAD_FIELD;
+      E_BAD_SIZE: return ST_BAD_SIZE;
+      E_KEY_INVALID: return ST_KEY_INVALID;
+      default: return ST_OK;
+    endcase
+  endfunction
+
+  // HANDSHAKES
+  logic unit_done;
+  logic unit_accept;
+
+  always_comb begin
+    case (inst.kind)
+      U_MMUL:  unit_done = mmul_rsp_i.done;
+      U_ALU:   unit_done = alu_rsp_i.done;
+      default: unit_done = xfer_rsp_i.done;
+    endcase
+  end
+
+  assign unit_accept = (mmul_valid_q && mmul_ready_i) || (alu_valid_q && alu_ready_i) ||
+                       (xfer_valid_q && xfer_ready_i);
+
+  // JOB SIZES
+  words_t  job_words;
+  words_t  half_even;
+  offset_t exp_host;
+
+  assign job_words = words_t'(dispatch_i.job.size_bits >> 5);
+  assign half_even = ((job_words >> 1) + words_t'(1)) & ~words_t'(1);
+  assign exp_host  = offset_t'((17'(dispatch_i.job.exp_bits) + 17'd63) >> 6);
+
+  // SEQUENCER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      pc_q         <= '0;
+      return_q     <= '0;
+      in_d_q       <= '0;
+      acc_q        <= 1'b0;
+      count_q      <= '0;
+      table_q      <= '0;
+      table_max_q  <= '0;
+      table_odd_q  <= 1'b0;
+      pos_q        <= '0;
+      width_q      <= '0;
+      digit_slot_q <= '0;
+      digit_zero_q <= 1'b0;
+      shift_q      <= '0;
+      exp_addr_q   <= '0;
+      exp_bank_q   <= BANK_A;
+      read_addr_q  <= '0;
+      read_phase_q <= '0;
+      sizes_q      <= '0;
+      public_q     <= 1'b0;
+      half_q       <= HALF_NONE;
+      exp_bits_q   <= '0;
+      pass_q       <= 1'b0;
+      check_bank_q <= BANK_A;
+      k_q          <= '0;
+      low_q        <= '0;
+      zeros_q      <= '0;
+      length_q     <= '0;
+      found_q      <= 1'b0;
+      witness_q    <= 1'b0;
+      decided_q    <= 1'b0;
+      less_q       <= 1'b0;
+      equal_q      <= 1'b0;
+      abort_q      <= 1'b0;
+      scan_q       <= '0;
+      done_q       <= 1'b0;
+      status_q     <= ST_OK;
+      result_q     <= '0;
+      mmul_valid_q <= 1'b0;
+      mmul_req_q   <= '0;
+      alu_valid_q  <= 1'b0;
+      alu_req_q    <= '0;
+      xfer_valid_q <= 1'b0;
+      xfer_req_q   <= '0;
+    end else begin
+      done_q <= 1'b0;
+      if (state_q != ST_IDLE && abort_i) begin
+        abort_q <= 1'b1;
+      end
+      if (unit_accept) begin
+        mmul_valid_q <= 1'b0;
+        alu_valid_q  <= 1'b0;
+        xfer_valid_q <= 1'b0;
+      end
+
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start_i) begin
+            state_q <= ST_RUN;
+            pc_q <= entry;
+            abort_q <= abort_i;
+            in_d_q <= '0;
+            acc_q <= 1'b0;
+            less_q <= 1'b0;
+            equal_q <= 1'b0;
+            witness_q <= 1'b0;
+            decided_q <= 1'b0;
+            pass_q <= 1'b0;
+            read_phase_q <= '0;
+
+            public_q <= dispatch_i.job.is_public;
+            half_q <= dispatch_i.half;
+            exp_bits_q <= dispatch_i.job.exp_bits;
+            k_q <= window_width(dispatch_i.job.exp_bits, job_words);
+            sizes_q.size_bits <= dispatch_i.job.size_bits;
+            sizes_q.m <= job_words;
+            sizes_q.half <= job_words >> 1;
+            sizes_q.half_even <= half_even;
+            sizes_q.exp_words <= (exp_host == '0) ? words_t'(2) : words_t'(exp_host << 1);
+            sizes_q.work <= job_words;
+            sizes_q.host <= offset_t'(dispatch_i.job.size_bits >> 6);
+            sizes_q.exp_host <= exp_host;
+            sizes_q.half_field <= offset_t'((dispatch_i.job.size_bits + 16'd1023) >> 10) << 3;
+            sizes_q.full_field <= offset_t'((dispatch_i.job.size_bits + 16'd511) >> 9) << 3;
+            sizes_q.blob_field <= offset_t'(half_even) >> 1;
+          end
+        end
+
+        ST_RUN: begin
+          if (abort_q) begin
+            state_q  <= ST_IDLE;
+            done_q   <= 1'b1;
+            status_q <= ST_FAULT;
+            result_q <= '0;
+          end else begin
+            unique case (inst.kind)
+              U_MMUL: begin
+                mmul_valid_q <= 1'b1;
+                mmul_req_q   <= mmul_req;
+                state_q      <= ST_ISSUE;
+              end
+              U_ALU: begin
+                alu_valid_q <= 1'b1;
+                alu_req_q   <= alu_req;
+                state_q     <= ST_ISSUE;
+              end
+              U_XFER: begin
+                xfer_valid_q <= 1'b1;
+                xfer_req_q   <= xfer_req;
+                state_q      <= ST_ISSUE;
+              end
+              U_JUMP: begin
+                pc_q <= jump_taken ? pc_t'(inst.imm) : pc_q + pc_t'(1);
+                if (ujump_e'(inst.op) == J_LOOP) begin
+                  count_q <= count_next;
+                end
+                if (ujump_e'(inst.op) == J_TABLE) begin
+                  table_q <= table_next;
+                end
+                if (ujump_e'(inst.op) == J_NEXT_PASS) begin
+                  pass_q <= 1'b1;
+                end
+              end
+              U_SET: begin
+                pc_q <= pc_q + pc_t'(1);
+                unique case (uset_e'(inst.op))
+                  S_COUNT:      count_q <= count_t'(inst.imm);
+                  S_COUNT_M:    count_q <= count_t'(sizes_q.work);
+                  S_COUNT_W:    count_q <= count_t'(sizes_q.work) << 5;
+                  S_TABLE: begin
+                    table_q     <= slot_idx_t'(inst.imm);
+                    table_odd_q <= 1'b0;
+                  end
+                  S_TABLE_ODD: begin
+                    table_q     <= slot_idx_t'(inst.imm);
+                    table_odd_q <= 1'b1;
+                  end
+                  S_TABLE_MAX: begin
+                    table_max_q <= (inst.imm == '0) ? slot_idx_t'((7'd1 << k_q) - 7'd1)
+                                                    : slot_idx_t'(inst.imm);
+                  end
+                  S_POS_EXP:    pos_q <= pos_t'(exp_bits_q);
+                  S_POS_SIZE:   pos_q <= pos_t'(sizes_q.work) << 5;
+                  S_POS_BLIND:  pos_q <= pos_t'(sizes_q.size_bits >> 1) + pos_t'(64);
+                  S_POS_IMM:    pos_q <= pos_t'(inst.imm);
+                  S_EXP_REG: begin
+                    exp_addr_q <= register_addr;
+                    exp_bank_q <= sel_x.where.bank;
+                  end
+                  S_WITNESS: begin
+                    witness_q <= 1'b0;
+                    decided_q <= 1'b0;
+                  end
+                  S_WORDS: begin
+                    case (inst.imm[1:0])
+                      2'd1: sizes_q.work <= sizes_q.half;
+                      2'd2: sizes_q.work <= words_t'((length_q + pos_t'(DIGIT_W - 1)) >> 5);
+                      default: sizes_q.work <= sizes_q.m;
+                    endcase
+                  end
+                  S_POS_HALF:   pos_q <= inst.imm[0] ? r_top : pos_t'(sizes_q.size_bits >> 1);
+                  S_COUNT_FILL: count_q <= fill_count;
+                  S_PASS:       pass_q <= inst.imm[0];
+                  default:      ;
+                endcase
+              end
+              U_DIGIT: begin
+                pos_q       <= digit_pos;
+                width_q     <= digit_width;
+                read_addr_q <= digit_addr;
+                state_q     <= ST_DIGIT;
+              end
+              U_CHECK: begin
+                read_addr_q  <= check_addr;
+                check_bank_q <= sel_x.where.bank;
+                state_q      <= ST_CHECK;
+              end
+              U_SCAN: begin
+                zeros_q  <= '0;
+                length_q <= '0;
+                found_q  <= 1'b0;
+                scan_q   <= '0;
+                state_q  <= ST_SCAN;
+              end
+              U_FLAG: begin
+                pc_q <= pc_q + pc_t'(1);
+                if (uflag_e'(inst.op) == FL_RESULT) begin
+                  equal_q <= witness_q;
+                end else if (uflag_e'(inst.op) == FL_MINUS_ONE) begin
+                  if (equal_q && witness_pos != '0 && witness_pos <= zeros_q) begin
+                    witness_q <= 1'b1;
+                    decided_q <= 1'b1;
+                  end
+                end else if (equal_q && witness_pos == zeros_q) begin
+                  witness_q <= 1'b1;
+                  decided_q <= 1'b1;
+                end
+              end
+              U_CALL: begin
+                return_q <= {return_q[0], pc_q + pc_t'(1)};
+                pc_q     <= pc_t'(inst.imm);
+              end
+              U_RET: begin
+                pc_q     <= return_q[0];
+                return_q <= {return_q[1], return_q[1]};
+              end
+              default: begin
+                state_q  <= ST_IDLE;
+                done_q   <= 1'b1;
+                status_q <= end_status(uend_e'(inst.op));
+                result_q <= (uend_e'(inst.op) == E_WITNESS) ? {7'd0, witness_q} : '0;
+              end
+            endcase
+          end
+        end
+
+        ST_ISSUE: begin
+          if (unit_accept) begin
+            state_q <= ST_WAIT;
+          end
+        end
+
+        ST_WAIT: begin
+          if (unit_done) begin
+            state_q <= ST_RUN;
+            pc_q    <= pc_q + pc_t'(1);
+            if (inst.swap) begin
+              acc_q <= !acc_q;
+            end
+            unique case (inst.kind)
+              U_MMUL: begin
+                if (dst_result && mmul_op_e'(inst.op[1:0]) inside {MMUL_MUL, MMUL_SQR}) begin
+                  in_d_q[dst_index] <= mmul_rsp_i.sel_d;
+                end
+              end
+              U_ALU: begin
+                less_q  <= alu_rsp_i.less;
+                equal_q <= alu_rsp_i.equal;
+                if (dst_result) begin
+                  in_d_q[dst_index] <= alu_dst_bank == BANK_D;
+                end
+              end
+              default: begin
+                if (sel_x.result && xfer_into) begin
+                  in_d_q[sel_x.index] <= 1'b0;
+                end
+                if (xfer_rsp_i.error) begin
+                  state_q  <= ST_IDLE;
+                  done_q   <= 1'b1;
+                  status_q <= ST_KEY_SLOT;
+                  result_q <= '0;
+                end
+              end
+            endcase
+          end
+        end
+
+        ST_CHECK: begin
+          read_phase_q <= read_phase_q + 2'd1;
+          if (read_phase_q == 2'd1) begin
+            low_q <= exp_rdata_i;
+          end
+          if (read_phase_q == 2'd2) begin
+            read_phase_q <= '0;
+            equal_q      <= check_pass;
+            state_q      <= ST_RUN;
+            pc_q         <= pc_q + pc_t'(1);
+          end
+        end
+
+        ST_DIGIT: begin
+          read_phase_q <= read_phase_q + 2'd1;
+          if (read_phase_q == 2'd1) begin
+            low_q <= exp_rdata_i;
+          end
+          if (read_phase_q == 2'd2) begin
+            read_phase_q <= '0;
+            digit_slot_q <= window_index;
+            digit_zero_q <= window_digit == '0;
+            shift_q      <= window_shift;
+            count_q      <= count_t'(width_q);
+            state_q      <= ST_RUN;
+            pc_q         <= pc_q + pc_t'(1);
+          end
+        end
+
+        default: begin
+          scan_q <= scan_q + words_t'(1);
+          if (scan_q != '0) begin
+            if (uscan_e'(inst.op) == SC_LENGTH) begin
+              if (exp_rdata_i != '0) begin
+                length_q <= (pos_t'(words_t'(scan_q - words_t'(1))) << 5) +
+                    word_length(exp_rdata_i);
+              end
+            end else if (!found_q) begin
+              if (exp_rdata_i == '0) begin
+                zeros_q <= zeros_q + pos_t'(DIGIT_W);
+              end else begin
+                zeros_q <= zeros_q + word_zeros(exp_rdata_i);
+                found_q <= 1'b1;
+              end
+            end
+          end
+          if (scan_q == sizes_q.work) begin
+            state_q <= ST_RUN;
+            pc_q    <= pc_q + pc_t'(1);
+          end
+        end
+      endcase
+    end
+  end
+
+  assign busy_o       = state_q != ST_IDLE;
+  assign done_o       = done_q;
+  assign status_o     = status_q;
+  assign result_o     = result_q;
+  assign mmul_valid_o = mmul_valid_q;
+  assign mmul_req_o   = mmul_req_q;
+  assign alu_valid_o  = alu_valid_q;
+  assign alu_req_o    = alu_req_q;
+  assign xfer_valid_o = xfer_valid_q;
+  assign xfer_req_o   = xfer_req_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic mmul_busy_q;
+  logic alu_busy_q;
+  logic xfer_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mmul_busy_q <= 1'b0;
+      alu_busy_q  <= 1'b0;
+      xfer_busy_q <= 1'b0;
+    end else begin
+      if (mmul_valid_o && mmul_ready_i) mmul_busy_q <= 1'b1;
+      else if (mmul_rsp_i.done) mmul_busy_q <= 1'b0;
+      if (alu_valid_o && alu_ready_i) alu_busy_q <= 1'b1;
+      else if (alu_rsp_i.done) alu_busy_q <= 1'b0;
+      if (xfer_valid_o && xfer_ready_i) xfer_busy_q <= 1'b1;
+      else if (xfer_rsp_i.done) xfer_busy_q <= 1'b0;
+    end
+  end
+
+  // The cost functions count every request as accepted in the cycle it is offered.
+  a_mmul_taken_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mmul_valid_o |-> mmul_ready_i);
+  a_alu_taken_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alu_valid_o |-> alu_ready_i);
+  a_xfer_taken_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_valid_o |-> xfer_ready_i);
+
+  a_one_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {mmul_valid_o, alu_valid_o, xfer_valid_o}
+  ));
+
+  a_one_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {mmul_busy_q, alu_busy_q, xfer_busy_q}
+  ));
+
+  a_mmul_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mmul_valid_o && !mmul_ready_i |=> mmul_valid_o && $stable(
+      mmul_req_o
+  ));
+  a_alu_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alu_valid_o && !alu_ready_i |=> alu_valid_o && $stable(
+      alu_req_o
+  ));
+  a_xfer_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xfer_valid_o && !xfer_ready_i |=> xfer_valid_o && $stable(
+      xfer_req_o
+  ));
+
+  a_mmul_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mmul_rsp_i.done |-> mmul_busy_q);
+  a_alu_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alu_rsp_i.done |-> alu_busy_q);
+  a_xfer_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_rsp_i.done |-> xfer_busy_q);
+
+  a_exponent_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exp_rd_o.en |-> !mmul_busy_q && !alu_busy_q && !xfer_busy_q &&
+                      exp_bank_o inside {BANK_A, BANK_B});
+
+  a_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
+
+  a_done_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+
+  a_outputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {busy_o, done_o, mmul_valid_o, alu_valid_o, xfer_valid_o, exp_rd_o.en}
+  ));
+`endif
+
+endmodule
