@@ -12,22 +12,52 @@ package srg_pkg;
   } srg_cfg_t;
 
   localparam srg_cfg_t SRG_DEFAULT_CFG = '{
-    num_cores:        4,
-    num_pe:           8,
-    num_partitions:   8,
-    max_operand_bits: 4096,
-    num_key_slots:    512,
-    num_windows:      4
+      num_cores: 4,
+      num_pe: 8,
+      num_partitions: 8,
+      max_operand_bits: 4096,
+      num_key_slots: 512,
+      num_windows: 4
   };
 
   // one core and two partitions, same RAM sizes as the default
   localparam srg_cfg_t SRG_LAYOUT_CFG = '{
-    num_cores:        1,
-    num_pe:           8,
-    num_partitions:   2,
-    max_operand_bits: 4096,
-    num_key_slots:    512,
-    num_windows:      4
+      num_cores: 1,
+      num_pe: 8,
+      num_partitions: 2,
+      max_operand_bits: 4096,
+      num_key_slots: 512,
+      num_windows: 4
+  };
+
+  // parameter corners of the sweep
+  localparam srg_cfg_t SRG_MIN_CFG = '{
+      num_cores: 1,
+      num_pe: 2,
+      num_partitions: 2,
+      max_operand_bits: 2048,
+      num_key_slots: 512,
+      num_windows: 4
+  };
+
+  localparam srg_cfg_t SRG_MAX_CFG = SRG_DEFAULT_CFG;
+
+  localparam srg_cfg_t SRG_HALF_BITS_CFG = '{
+      num_cores: 4,
+      num_pe: 8,
+      num_partitions: 8,
+      max_operand_bits: 2048,
+      num_key_slots: 512,
+      num_windows: 4
+  };
+
+  localparam srg_cfg_t SRG_TWO_PE_CFG = '{
+      num_cores: 4,
+      num_pe: 2,
+      num_partitions: 8,
+      max_operand_bits: 4096,
+      num_key_slots: 512,
+      num_windows: 4
   };
 
   // NAMED WIDTHS
@@ -87,18 +117,18 @@ package srg_pkg;
 
   // OPCODES
   typedef enum logic [7:0] {
-    OP_RSA_MODEXP    = 8'h01,
-    OP_RSA_MR_ROUND  = 8'h02,
-    OP_RSA_CRT_SIGN  = 8'h03,
-    OP_RSA_IMPORT    = 8'h04,
-    OP_RSA_KEYGEN    = 8'h05,
-    OP_ECDSA_SIGN    = 8'h10,
-    OP_ECDSA_VERIFY  = 8'h11,
-    OP_ECDH          = 8'h12,
-    OP_X25519        = 8'h13,
-    OP_ECC_KEYGEN    = 8'h14,
-    OP_ECC_IMPORT    = 8'h15,
-    OP_KEY_ZEROIZE   = 8'h20
+    OP_RSA_MODEXP   = 8'h01,
+    OP_RSA_MR_ROUND = 8'h02,
+    OP_RSA_CRT_SIGN = 8'h03,
+    OP_RSA_IMPORT   = 8'h04,
+    OP_RSA_KEYGEN   = 8'h05,
+    OP_ECDSA_SIGN   = 8'h10,
+    OP_ECDSA_VERIFY = 8'h11,
+    OP_ECDH         = 8'h12,
+    OP_X25519       = 8'h13,
+    OP_ECC_KEYGEN   = 8'h14,
+    OP_ECC_IMPORT   = 8'h15,
+    OP_KEY_ZEROIZE  = 8'h20
   } opcode_e;
 
   typedef enum logic [7:0] {
@@ -188,16 +218,16 @@ package srg_pkg;
   } crt_half_e;
 
   typedef struct packed {
-    part_id_t             part;
-    logic [3:0]           job_id;       // index in the partition job table
-    opcode_e              opcode;
-    logic                 is_public;
-    curve_e               curve;
-    size_bits_t           size_bits;
-    size_bits_t           exp_bits;
-    slot_id_t             key_slot;
-    stage_addr_t          stage_base;   // first staging word of the job's inputs
-    cost_t                cost;         // exact cost, or upper bound for public jobs
+    part_id_t                 part;
+    logic [3:0]               job_id;         // index in the partition job table
+    opcode_e                  opcode;
+    logic                     is_public;
+    curve_e                   curve;
+    size_bits_t               size_bits;
+    size_bits_t               exp_bits;
+    slot_id_t                 key_slot;
+    stage_addr_t              stage_base;     // first staging word of the job's inputs
+    cost_t                    cost;           // exact cost, or upper bound for public jobs
     logic [ENTROPY_CNT_W-1:0] entropy_words;
   } job_t;
 
@@ -205,24 +235,25 @@ package srg_pkg;
   typedef struct packed {
     job_t                 job;
     crt_half_e            half;
-    logic [CORE_ID_W-1:0] handover;     // CRT hand-over entry
+    logic [CORE_ID_W-1:0] handover;  // CRT hand-over entry
   } dispatch_t;
 
   // What a core reports when its job has ended and its RAMs are scrubbed.
   typedef struct packed {
-    part_id_t             part;
-    logic [3:0]           job_id;
-    crt_half_e            half;
-    status_e              status;
-    logic [7:0]           result;       // result code (probable prime, valid signature)
-    cost_t                used;         // core-busy cycles, scrub included
-    logic                 aborted;      // partition reset, no completion
+    part_id_t   part;
+    logic [3:0] job_id;
+    crt_half_e  half;
+    status_e    status;
+    logic [7:0] result;   // result code (probable prime, valid signature)
+    cost_t      used;     // core-busy cycles, scrub included
+    logic       aborted;  // partition reset, no completion
   } core_done_t;
 
   // SHARED PORTS
   // Key store and staging are reached over the five-cycle frame. Phase c belongs to core c,
   // phase 4 to key generation, import and zeroization.
   localparam frame_phase_t FRAME_SHARED_PHASE = 3'd4;
+  localparam frame_phase_t FRAME_DISPATCH_PHASE = 3'd0;  // the only phase a job is dispatched on
 
   typedef struct packed {
     logic                   valid;
@@ -252,8 +283,8 @@ package srg_pkg;
 
   // Result words leaving a core's output slot towards the queue manager.
   typedef struct packed {
-    logic             valid;
-    logic [6:0]       addr;  // 64-bit word within the slot
+    logic       valid;
+    logic [6:0] addr;   // 64-bit word within the slot
   } out_req_t;
 
   // HOST PATH
@@ -304,21 +335,134 @@ package srg_pkg;
 
   // A result waiting in an output slot, from srg_guard to srg_qmgr.
   typedef struct packed {
-    part_id_t             part;
-    logic [JOB_ID_W-1:0]  job_id;
-    core_id_t             core;
-    logic                 has_data; // result words wait in the output slot
-    logic                 slot;     // output slot of the core
-    status_e              status;
-    logic [7:0]           result;
-    cost_t                charged;  // cycles used by every half of the job
+    part_id_t            part;
+    logic [JOB_ID_W-1:0] job_id;
+    core_id_t            core;
+    logic                has_data;  // result words wait in the output slot
+    logic                slot;      // output slot of the core
+    status_e             status;
+    logic [7:0]          result;
+    cost_t               charged;   // cycles used by every half of the job
   } result_t;
+
+  // A job leaving the scheduler, from srg_sched to srg_guard.
+  typedef struct packed {
+    part_id_t            part;
+    logic [JOB_ID_W-1:0] job_id;
+    core_id_t            core;      // core whose output slot holds the result
+    logic                slot;
+    logic                has_slot;  // an output slot was allocated to the job
+    logic                drop;      // partition reset, free the slot and report nothing
+    status_e             status;
+    logic [7:0]          result;
+    cost_t               charged;
+  } job_end_t;
+
+  // A CRT hand-over entry given back by the scheduler, zeroed by the guard before reuse.
+  typedef struct packed {
+    logic     valid;
+    core_id_t entry;
+    part_id_t part;
+  } ho_free_t;
 
   // Per-partition management settings, from srg_regs.
   typedef struct packed {
     logic [WEIGHT_W-1:0] weight;
     logic [QUOTA_W-1:0]  quota;
   } part_cfg_t;
+
+  localparam int unsigned REG_DATA_W = 32;
+
+  // ALARM
+  // Cause pulses as a [cause][partition] matrix, so sources of one cause are ORed in the top.
+  localparam int unsigned ALARM_CAUSES = 4;
+  localparam int unsigned ALARM_VERIFY = 0;  // verify-after-sign failed on a valid input
+  localparam int unsigned ALARM_POINT = 1;  // output point off its curve
+  localparam int unsigned ALARM_ZEROIZE = 2;  // zeroization read back nonzero
+  localparam int unsigned ALARM_OWNER = 3;  // core access to a slot its partition does not own
+
+  typedef logic [ALARM_CAUSES-1:0][MAX_PARTITIONS-1:0] alarm_vec_t;
+
+  // KEY STORE CONTROL
+  localparam int unsigned KEY_RSP_LATENCY = 3;  // key port request to response, in cycles
+  localparam int unsigned KEY_LOOKUP_LATENCY = 1;
+  localparam int unsigned KEY_LEN_W = 7;  // record length in slots, header included
+  localparam int unsigned KEY_USE_W = 4;  // jobs using one record, at most one quota
+
+  typedef enum logic [3:0] {
+    KEY_KIND_NONE   = 4'd0,
+    KEY_KIND_RSA    = 4'd1,
+    KEY_KIND_P256   = 4'd2,
+    KEY_KIND_P384   = 4'd3,
+    KEY_KIND_P521   = 4'd4,
+    KEY_KIND_X25519 = 4'd5
+  } key_kind_e;
+
+  // Owner of one slot, from the management table.
+  typedef struct packed {
+    logic     assigned;
+    part_id_t owner;
+  } key_owner_t;
+
+  // A finished import or key generation, naming the record by its header slot.
+  typedef struct packed {
+    logic                 valid;
+    part_id_t             part;
+    slot_id_t             slot;
+    key_kind_e            kind;
+    logic [KEY_LEN_W-1:0] length;
+  } key_install_t;
+
+  // Zeroization of length slots from first, on behalf of part.
+  // Slots of an RSA record of n bits: header, eleven half-size fields and two full-size fields.
+  function automatic logic [KEY_LEN_W-1:0] rsa_record_slots(size_bits_t n);
+    logic [SIZE_W-1:0] half_slots;
+    logic [SIZE_W-1:0] full_slots;
+    half_slots = (n + SIZE_W'(1023)) >> 10;
+    full_slots = (n + SIZE_W'(511)) >> 9;
+    return KEY_LEN_W'(1 + 11 * half_slots + 2 * full_slots);
+  endfunction
+
+  typedef struct packed {
+    logic                 valid;
+    part_id_t             part;
+    slot_id_t             first;
+    logic [KEY_LEN_W-1:0] length;
+  } key_zero_req_t;
+
+  typedef struct packed {
+    logic done;     // one cycle
+    logic ok;       // every word read back zero
+    logic refused;  // a slot of the range is not owned by part, nothing after it written
+  } key_zero_rsp_t;
+
+  // A job naming the record at a header slot was accepted, or has completed.
+  typedef struct packed {
+    logic     valid;
+    slot_id_t slot;
+  } key_use_t;
+
+  typedef struct packed {
+    logic     valid;
+    part_id_t part;
+    slot_id_t slot;
+  } key_lookup_req_t;
+
+  typedef struct packed {
+    logic                 owned;   // slot assigned to the asking partition
+    logic                 valid;   // a complete record starts here
+    logic                 busy;    // zeroization pending or running on the record
+    key_kind_e            kind;
+    logic [KEY_LEN_W-1:0] length;
+  } key_lookup_t;
+
+  // ENTROPY
+  // The scheduler takes words words from core's FIFO at dispatch.
+  typedef struct packed {
+    logic                     valid;
+    core_id_t                 core;
+    logic [ENTROPY_CNT_W-1:0] words;
+  } entropy_take_t;
 
   // APB REGISTER MAP (byte offsets)
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;

@@ -78,7 +78,7 @@ module srg_expseq_decode
   // Every input is an argument, so simulation and synthesis see the same dependences.
   function automatic resolved_t resolve(ureg_e sel, words_t stride, words_t half, logic acc,
                                         logic [RES_REGS-1:0] in_d, slot_idx_t digit_slot,
-                                        slot_idx_t table_slot, pos_t top_bit);
+                                        slot_idx_t table_slot, pos_t top_position);
     resolved_t out;
     logic [1:0] index;
     out   = '0;
@@ -113,7 +113,7 @@ module srg_expseq_decode
       RG_B6_TOP: begin
         out.where.bank  = BANK_B;
         out.where.index = 3'd6;
-        out.where.base  = ram_addr_t'(top_bit >> 5);
+        out.where.base  = ram_addr_t'(top_position >> 5);
       end
       RG_A5_W1, RG_A5_W2: begin
         out.where.bank  = BANK_A;

@@ -317,7 +317,10 @@ module srg_regs
   assign pslverr_o = access && error_q;
 
   logic  write_ok;
+  // verilator lint_off UNUSEDSIGNAL
+  // Small builds use only the low bits of a start or clear write.
   word_t bits;  // written data under the strobes, for clear and start bits
+  // verilator lint_on UNUSEDSIGNAL
 
   assign write_ok = write_access && !error_q;
   assign bits = merge('0, pwdata_i, pstrb_i);

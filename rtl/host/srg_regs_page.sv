@@ -399,12 +399,15 @@ module srg_regs_page
   ) && $stable(
       rresp_o
   ));
+  logic [MAX_PARTITIONS-1:0] in_reset_any;
+  assign in_reset_any = MAX_PARTITIONS'(in_reset_i);
+
   a_reset_page_refuses_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_fire && int'(write_part) < PARTS && in_reset_i[write_part] |-> write_error);
+    write_fire && int'(write_part) < PARTS && in_reset_any[write_part] |-> write_error);
   a_reset_page_refuses_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    read_fire && int'(read_part) < PARTS && in_reset_i[read_part] |-> read_error);
+    read_fire && int'(read_part) < PARTS && in_reset_any[read_part] |-> read_error);
   for (genvar p = 0; p < PARTS; p++) begin : g_check
     a_ovf_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ovf_push[p] |-> ovf_ready[p]);

@@ -1,0 +1,159 @@
+# Sarangi-PKA build and test entry points.
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+BUILD       ?= build
+VERILATOR   ?= verilator
+SLANG       ?= slang
+
+include tools/tools.mk
+
+TESTS :=
+include $(sort $(wildcard dv/*/rules.mk))
+
+.PHONY: ci
+ci: lint test elab mutants
+	@echo "ci: lint, test, elab and mutants passed"
+
+.PHONY: test
+test: $(TESTS)
+	@echo "test: $(words $(TESTS)) test targets passed"
+
+# BUILDS
+# Each shipped build is a value of srg_pkg::srg_cfg_t given to srg_top as CFG: cores, processing
+# elements, partitions, operand bits, key slots and AXI windows. The tools take it as a 192-bit
+# literal, and lint checks that each row equals the constant named beside it.
+BUILDS            := default layout min half_bits two_pe
+BUILD_CFG_default   := 4 8 8 4096 512 4
+BUILD_CFG_layout    := 1 8 2 4096 512 4
+BUILD_CFG_min       := 1 2 2 2048 512 4
+BUILD_CFG_half_bits := 4 8 8 2048 512 4
+BUILD_CFG_two_pe    := 4 2 8 4096 512 4
+BUILD_NAME_default   := SRG_DEFAULT_CFG
+BUILD_NAME_layout    := SRG_LAYOUT_CFG
+BUILD_NAME_min       := SRG_MIN_CFG
+BUILD_NAME_half_bits := SRG_HALF_BITS_CFG
+BUILD_NAME_two_pe    := SRG_TWO_PE_CFG
+
+cfg_literal = 192'h$(shell printf '%08x_%08x_%08x_%08x_%08x_%08x' $(BUILD_CFG_$(1)))
+
+# FILE LISTS
+# A list may name other lists with -f. Its flat form has every file once, in order of first use,
+# as the synthesis script and the stricter readers need. A missing list or file stops the build.
+list_words = $(if $(wildcard $(1)),$(shell sed -e 's,//.*,,' \
+  -e 's,^[[:space:]]*-f[[:space:]]*,-f:,' $(1)),missing-list:$(1))
+expand_list = $(foreach word,$(call list_words,$(1)),$(if $(filter -f:%,$(word)),$(call \
+  expand_list,$(patsubst -f:%,%,$(word))),$(word)))
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+flat_files = $(call unique,$(foreach list,$(1),$(call expand_list,$(list))))
+
+SRAM_MODELS = $(call flat_files,rtl/sram_models.f)
+
+# $(call write_list,LISTS,OUT,FILTER-OUT)
+define write_list
+	@mkdir -p $(dir $(2))
+	@for file in $(call flat_files,$(1)); do \
+	  test -f "$$file" || { echo "$(1): $$file is missing" >&2; exit 1; }; \
+	done
+	@printf '%s\n' $(filter-out $(3),$(call flat_files,$(1))) > $(2)
+endef
+
+.PHONY: FORCE
+FORCE:
+
+.SECONDARY:
+
+$(BUILD)/lists/%.f: FORCE
+	$(call write_list,rtl/$*.f,$@,)
+
+$(BUILD)/lists/%.elab.f: FORCE
+	$(call write_list,rtl/$*.f,$@,$(SRAM_MODELS))
+
+# LINT
+# Verilator and slang read each build of the top, and each unit list on its own so that a unit
+# is clean before it reaches the top. Waivers and their reasons are in lint/.
+VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall lint/verilator.vlt
+SLANG_LINT     := $(SLANG) -q -f lint/slang.f
+
+# unit, list and tops
+LINT_UNITS        := common mmul core qmgr regs shared
+LINT_LIST_common  := common
+LINT_TOPS_common  := srg_ram_sp srg_ram_1r1w srg_fifo srg_frame srg_rr_arb
+LINT_LIST_mmul    := core/mmul
+LINT_TOPS_mmul    := srg_mmul
+LINT_LIST_core    := core/core
+LINT_TOPS_core    := srg_core
+LINT_LIST_qmgr    := host/qmgr
+LINT_TOPS_qmgr    := srg_qmgr
+LINT_LIST_regs    := regs
+LINT_TOPS_regs    := srg_regs
+LINT_LIST_shared  := shared
+LINT_TOPS_shared  := srg_sched srg_keystore srg_entropy srg_guard
+
+# Every unit reads the macro models too, so that its RAMs are linted in both mappings.
+lint-unit-%: $(BUILD)/lint/%.f
+	$(foreach top,$(LINT_TOPS_$*),\
+	  $(VERILATOR_LINT) -f $< --top-module $(top) && \
+	  $(VERILATOR_LINT) -DSRG_SRAM_MACROS -f $< --top-module $(top) && \
+	  $(SLANG_LINT) -f $< --top $(top) && \
+	  $(SLANG_LINT) -DSRG_SRAM_MACROS -f $< --top $(top) &&) true
+
+$(BUILD)/lint/%.f: FORCE
+	$(call write_list,rtl/common.f rtl/sram_models.f rtl/$(LINT_LIST_$*).f,$@,)
+
+lint-build-%: $(BUILD)/lists/srg_top.f
+	$(SLANG) -q lint/build_check.sv -f $< --top build_check \
+	  "-GCFG=$(call cfg_literal,$*)" -GNAMED=srg_pkg::$(BUILD_NAME_$*)
+	$(VERILATOR_LINT) -f $< --top-module srg_top "-GCFG=$(call cfg_literal,$*)"
+	$(VERILATOR_LINT) -DSRG_SRAM_MACROS -f $< --top-module srg_top "-GCFG=$(call cfg_literal,$*)"
+	$(SLANG_LINT) -f $< --top srg_top "-GCFG=$(call cfg_literal,$*)"
+	$(SLANG_LINT) -DSRG_SRAM_MACROS -f $< --top srg_top "-GCFG=$(call cfg_literal,$*)"
+
+.PHONY: lint
+lint: check-rom $(addprefix lint-unit-,$(LINT_UNITS)) $(addprefix lint-build-,$(BUILDS))
+	@echo "lint: $(words $(LINT_UNITS)) unit lists and $(words $(BUILDS)) builds clean"
+
+# GENERATED TABLES
+# The sequencer's program table is generated from its assembler source. `make rom` rewrites it, and
+# lint fails when the committed table differs from what the source gives.
+ROM_FILE := rtl/core/srg_expseq_rom.sv
+ROM_GEN  := rtl/core/gen/expseq_asm.py
+
+.PHONY: rom check-rom
+rom:
+	python3 $(ROM_GEN) > $(ROM_FILE)
+	verible-verilog-format --inplace $(ROM_FILE)
+
+check-rom:
+	mkdir -p $(BUILD)/rom
+	python3 $(ROM_GEN) > $(BUILD)/rom/$(notdir $(ROM_FILE))
+	verible-verilog-format --inplace $(BUILD)/rom/$(notdir $(ROM_FILE))
+	diff -q $(ROM_FILE) $(BUILD)/rom/$(notdir $(ROM_FILE))
+
+# ELABORATION
+# Synthesis reads the whole design of each build with the RAMs on macros, which stay black boxes.
+elab-%: $(BUILD)/lists/srg_top.elab.f
+	$(ELAB_LINT) --top srg_top $(call elab_macros,$(SRAM_MODELS)) -D SRG_SRAM_MACROS \
+	  -f $< "-GCFG=$(call cfg_literal,$*)" > $(BUILD)/elab_$*.log 2>&1 \
+	  || { grep -v '^Warning' $(BUILD)/elab_$*.log | tail -30; exit 1; }
+
+.PHONY: elab
+elab: $(addprefix elab-,$(BUILDS))
+	@echo "elab: $(words $(BUILDS)) builds read by synthesis with no latch, loop or bad net"
+
+# UNIT SYNTHESIS
+# A unit alone against its own constraints in syn/, for its worst path before the top exists.
+.PHONY: synth-mmul
+synth-mmul:
+	$(call synth_unit,srg_mmul,rtl/core/mmul.f,syn/srg_mmul.sdc,$(BUILD)/synth/mmul)
+
+# MUTANTS
+# Deliberate one-line faults of the units listed in mutants/joined.txt, each run against its test.
+.PHONY: mutants
+mutants:
+	SIM_RUNTIME_MARK='$(SIM_RUNTIME_MARK)' python3 mutants/run.py --work $(abspath $(BUILD))/mutants \
+	  mutants/table.tsv
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)

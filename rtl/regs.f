@@ -1,0 +1,3 @@
+rtl/common/srg_pkg.sv
+rtl/host/srg_regs_page.sv
+rtl/host/srg_regs.sv

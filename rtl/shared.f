@@ -1,0 +1,8 @@
+rtl/common/srg_pkg.sv
+rtl/shared/srg_sched_deficit.sv
+rtl/shared/srg_sched_queue.sv
+rtl/shared/srg_sched_ready.sv
+rtl/shared/srg_sched.sv
+rtl/shared/srg_keystore.sv
+rtl/shared/srg_entropy.sv
+rtl/shared/srg_guard.sv

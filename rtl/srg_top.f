@@ -1,0 +1,8 @@
+// Full design. A unit joins with one line, after the lists it depends on.
+-f rtl/common.f
+-f rtl/sram_models.f
+-f rtl/core/core.f
+-f rtl/host/qmgr.f
+-f rtl/regs.f
+-f rtl/shared.f
+rtl/top/srg_top.sv
