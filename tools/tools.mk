@@ -1,0 +1,26 @@
+# Simulator, synthesis, layout and equivalence commands of the flow.
+
+SIM          ?= poppy sim
+SIM_FLAGS    ?= --check on
+SIM_DPI_LIB   = -sv_lib
+ELAB_LINT    ?= gatesyn lint --rules chip --no-latches
+SYNTH        ?= gatesyn
+ROUTER_EXE   ?= /usr/local/bin/laypnr
+EQUIV        ?= eqcheck
+
+# $(call sim_run,FILELIST,TOP,SEED,EXTRA)
+sim_run = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
+
+# $(call synth_unit,TOP,FILELIST,SDC,OUTDIR): one unit alone at the slow corner, with the log,
+# the netlist and the summary of the layout estimate in OUTDIR
+synth_unit = mkdir -p $(4) && TMPDIR=/tmp $(SYNTH) tools/synth_unit.tcl $(1) $(2) $(3) $(4) \
+  > $(4)/synth.log 2>&1 || { tail -30 $(4)/synth.log; exit 1; }; \
+  grep -E '\[FLOW-04[0-6]\]' $(4)/synth.log
+
+# $(call elab_macros,MODEL_FILES): models are trusted, and the macros stay black boxes as in synthesis
+elab_macros = $(foreach file,$(1),--ours $(file)) \
+  $(foreach file,$(1),$(if $(findstring RM_IHPSG13_,$(file)),--blackbox $(basename $(notdir $(file)))))
+
+# The line the simulator prints under every message raised while a test runs, and never under a
+# build error. The mutant runs take a failure with it for a kill.
+SIM_RUNTIME_MARK ?= ^\s+Time: [0-9]+\s+Scope:
