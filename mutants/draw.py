@@ -117,8 +117,9 @@ def main():
         if len(drawn[kind]) < (args.count + (kind == "control")) // 2:
             drawn[kind].append((unit, path, number, code.strip(), new.strip(), kind, test))
 
+    has_header = table.exists() and table.read_text().startswith(HEADER[0])
     with table.open("a") as out:
-        if not rows:
+        if not has_header:
             out.write("\n".join(HEADER) + "\n")
         for index, row in enumerate(drawn["control"] + drawn["data"]):
             out.write("\t".join([f"M{next_id + index:03d}"] + [str(field) for field in row]) + "\n")
