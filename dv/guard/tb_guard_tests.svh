@@ -1,0 +1,164 @@
+// Scenarios of tb_guard, included inside the module.
+
+// no transfer in reset, one in the first cycle after it, entries zeroed before use
+task automatic test_reset_ports();
+  int unsigned waited = 0;
+  rst_n = 1'b0;
+  end_valid = 1'b1;
+  end_event = '0;
+  end_event.part = 3'd4;
+  end_event.job_id = 4'd9;
+  end_event.status = ST_ENTROPY;
+  repeat (4) begin
+    @(posedge clk);
+    check(!end_ready, "job end taken in reset");
+    check(!result_valid, "result offered in reset");
+    check(alarm == '0, "alarm in reset");
+    #5;
+  end
+  rst_n = 1'b1;
+  @(posedge clk);
+  check(end_ready, "job end refused in the first cycle after reset");
+  #5;
+  end_valid = 1'b0;
+  take_result(4, 9, ST_ENTROPY, 1'b0);
+  check(ho_ready == '0, "hand-over entry ready before it was zeroed");
+  while (ho_ready != '1 && waited < 200) begin
+    step();
+    waited++;
+  end
+  check(ho_ready == '1, "hand-over entries not zeroed after reset");
+  check(slot_free == '1, "slots not free after reset");
+endtask
+
+// a slot stays allocated until the queue manager releases it
+task automatic test_release_order();
+  give(1, 0, 2, 3);
+  check(!slot_free[1][0], "slot free after dispatch");
+  check(guard_busy[2], "partition busy not shown");
+  write_result(1, 0, 6);
+  send_end(1, 0, 2, 3, ST_OK);
+  check(!slot_free[1][0], "slot free after the job end");
+  give(1, 1, 2, 4);
+  take_result(2, 3, ST_OK, 1'b1, 6);
+  step(10);
+  check(!slot_free[1][0], "slot free after the result was read");
+  release_slot(1, 0);
+  check(slot_free[1][0], "slot not free after its release");
+  check(!slot_free[1][1], "the other slot freed with it");
+  write_result(1, 1, 3);
+  send_end(1, 1, 2, 4, ST_OK);
+  take_result(2, 4, ST_OK, 1'b1, 3);
+  release_slot(1, 1);
+  check(slot_free[1] == 2'b11, "slots of core 1 not free");
+  check(!guard_busy[2], "partition 2 still busy");
+endtask
+
+// a failed job releases no data and frees its slot at once
+task automatic test_failed_job();
+  give(2, 1, 3, 5);
+  write_result(2, 1, 2);
+  send_end(2, 1, 3, 5, ST_OUT_OF_RANGE);
+  check(slot_free[2][1], "slot of a failed job not freed");
+  take_result(3, 5, ST_OUT_OF_RANGE, 1'b0);
+endtask
+
+// a partition reset drops results not yet shown and frees their slots, but a shown result keeps
+// its slot until the queue manager releases it
+task automatic test_reset_drop();
+  give(0, 0, 1, 1);
+  write_result(0, 0, 2);
+  send_end(0, 0, 1, 1, ST_OK);
+  give(0, 1, 1, 2);
+  write_result(0, 1, 2);
+  send_end(0, 1, 1, 2, ST_OK);
+  give(3, 0, 2, 1);
+  write_result(3, 0, 2);
+  send_end(3, 0, 2, 1, ST_OK);
+  step();
+  check(result_valid && result.part == 3'd1 && result.job_id == 4'd1, "first result not shown");
+  part_reset[1] = 1'b1;
+  step(3);
+  check(result_valid && result.job_id == 4'd1, "shown result withdrawn by the reset");
+  take_result(1, 1, ST_OK, 1'b1, 2);
+  take_result(2, 1, ST_OK, 1'b1, 2);
+  check(slot_free[0][1], "dropped result kept its slot");
+  check(!slot_free[0][0], "shown result lost its slot before its release");
+  check(guard_busy[1], "partition 1 idle while its slot is read");
+  give(3, 1, 1, 3);
+  send_end(3, 1, 1, 3, ST_OK, 1'b1, 1'b1);
+  check(slot_free[3][1], "aborted job kept its slot");
+  release_slot(0, 0);
+  step();
+  check(!guard_busy[1], "partition 1 still busy after the reset drained");
+  part_reset[1] = 1'b0;
+  release_slot(3, 0);
+  check(result_valid == 1'b0, "result left for the reset partition");
+endtask
+
+// first half writes an entry, second half on another core reads it, a freed entry reads zero
+task automatic test_handover();
+  int unsigned waited = 0;
+  give(0, 0, 6, 7, HALF_FIRST, 2);
+  give(1, 0, 6, 7, HALF_SECOND, 2);
+  for (int index = 0; index < 32; index++) begin
+    ho_wr[0] = 1'b1;
+    ho_addr[0] = 6'(index);
+    ho_wdata[0] = word_of(0, 2, index, 7);
+    step();
+  end
+  ho_wr[0] = 1'b0;
+  check(slot_free[0] == 2'b11, "first half took an output slot");
+  for (int index = 0; index <= 32; index++) begin
+    ho_rd[1]   = index < 32;
+    ho_addr[1] = 6'(index);
+    @(posedge clk);
+    if (index > 0) begin
+      check(ho_rdata[1] == word_of(0, 2, index - 1, 7), $sformatf(
+            "hand-over word %0d read %h", index - 1, ho_rdata[1]));
+    end
+    #5;
+  end
+  ho_rd[1] = 1'b0;
+  send_end(1, 0, 6, 7, ST_OK);
+  take_result(6, 7, ST_OK, 1'b1, 0);
+  ho_free = '{valid: 1'b1, entry: 2'd2, part: 3'd6};
+  step();
+  ho_free = '0;
+  check(!ho_ready[2], "freed entry ready before zeroing");
+  check(guard_busy[6], "partition busy while its entry is zeroed");
+  while (!ho_ready[2] && waited < 100) begin
+    step();
+    waited++;
+  end
+  check(ho_ready[2] && waited >= 30, $sformatf("entry zeroed in %0d cycles", waited));
+  release_slot(1, 0);
+  give(2, 0, 0, 1, HALF_FIRST, 2);
+  for (int index = 0; index <= 32; index++) begin
+    ho_rd[2]   = index < 32;
+    ho_addr[2] = 6'(index);
+    @(posedge clk);
+    if (index > 0) begin
+      check(ho_rdata[2] == '0, $sformatf("freed entry word %0d reads %h", index - 1, ho_rdata[2]));
+    end
+    #5;
+  end
+  ho_rd[2] = 1'b0;
+endtask
+
+// a failed check raises its cause for the job's partition and releases nothing
+task automatic test_alarm();
+  give(3, 0, 5, 4);
+  write_result(3, 0, 2);
+  send_end(3, 0, 5, 4, ST_VERIFY_FAIL);
+  check(alarm[ALARM_VERIFY][5] && $countones(alarm) == 1, "verify failure cause not raised");
+  step();
+  check(alarm == '0, "alarm cause longer than one cycle");
+  check(slot_free[3][0], "slot of a failed verify not freed");
+  take_result(5, 4, ST_VERIFY_FAIL, 1'b0);
+  give(3, 1, 7, 2);
+  send_end(3, 1, 7, 2, ST_FAULT);
+  check(alarm[ALARM_POINT][7] && $countones(alarm) == 1, "point fault cause not raised");
+  take_result(7, 2, ST_FAULT, 1'b0);
+  check(slot_free[3] == 2'b11, "slots of core 3 not free");
+endtask

@@ -1,0 +1,10 @@
++incdir+dv/sched
+rtl/common/srg_pkg.sv
+rtl/common/srg_ram_1r1w.sv
+rtl/common/srg_fifo.sv
+rtl/shared/srg_sched_queue.sv
+rtl/shared/srg_sched_deficit.sv
+rtl/shared/srg_sched_ready.sv
+rtl/shared/srg_sched.sv
+rtl/shared/srg_guard.sv
+dv/sched/tb_sched.sv

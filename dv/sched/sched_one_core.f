@@ -1,0 +1,2 @@
++define+TB_ONE_CORE
+-f dv/sched/sched.f

@@ -1,0 +1,319 @@
+// Scenarios of tb_sched on the default build, included inside the module.
+
+// SERVICE ORDER
+// One free core at a time is contested: a newly backlogged partition goes before a pending
+// second half, which goes before a round-robin partition in credit, even from a partition in debt.
+task automatic test_order();
+  int errors_at_start = errors;
+  int crt_id;
+  int filler_id[3];
+  int rr_id[2];
+  int fresh_id;
+  int expected[$];
+  reset_all();
+  base_quantum <= cost_t'(100000);
+  repeat (20) @(posedge clk);
+  submit(0, OP_RSA_CRT_SIGN, 800, 1'b0, 3, crt_id);
+  wait_dispatches(0, crt_id, 1);
+  submit(2, OP_RSA_MODEXP, 1000, 1'b0, 0, filler_id[0]);
+  submit(3, OP_RSA_MODEXP, 1500, 1'b0, 0, filler_id[1]);
+  submit(4, OP_RSA_MODEXP, 2000, 1'b0, 0, filler_id[2]);
+  submit(1, OP_RSA_MODEXP, 800, 1'b0, 0, rr_id[0]);
+  submit(1, OP_RSA_MODEXP, 300, 1'b0, 0, rr_id[1]);
+  wait_dispatches(0, crt_id, 2);
+  submit(5, OP_RSA_MODEXP, 300, 1'b0, 0, fresh_id);
+  wait_idle();
+  // the first five are the CRT first half and the fillers, in arrival and ring order
+  expected = '{0 * 100 + crt_id * 2 + 1, 5 * 100 + fresh_id * 2, 1 * 100 + rr_id[1] * 2};
+  if (dispatch_order.size() != 8 || dispatch_order[5:7] != expected) begin
+    fail($sformatf("dispatch order %p ends other than %p", dispatch_order, expected));
+  end
+  check_charges("order");
+  finish_test("order", errors_at_start);
+endtask
+
+// CRT HALVES ON TWO CORES
+task automatic test_crt_basic();
+  int errors_at_start = errors;
+  int id;
+  reset_all();
+  for (int round = 0; round < 3; round++) begin
+    for (int part = 0; part < 3; part++) begin
+      submit(part, OP_RSA_CRT_SIGN, 400 + 100 * part + 37 * round, 1'b0, part * 16 + round, id);
+    end
+  end
+  submit(3, OP_RSA_MODEXP, 700, 1'b1, 0, id);
+  submit(3, OP_RSA_MR_ROUND, 500, 1'b1, 0, id);
+  wait_idle();
+  check_entries("crt_basic");
+  check_charges("crt_basic");
+  finish_test("crt_basic", errors_at_start);
+endtask
+
+// SECOND HALF WAITS FOR ANOTHER CORE
+task automatic test_second_waits();
+  int errors_at_start = errors;
+  int long_id[3];
+  int crt_id;
+  longint unsigned first_free;
+  reset_all();
+  for (int part = 1; part <= 3; part++) begin
+    submit(part, OP_RSA_MODEXP, 3000 + 50 * part, 1'b0, 0, long_id[part-1]);
+  end
+  repeat (12) @(posedge clk);
+  submit(0, OP_RSA_CRT_SIGN, 1600, 1'b0, 5, crt_id);
+  wait_dispatches(0, crt_id, 1);
+  // the only free core is the first half's own, so the second half must wait for a long job
+  wait_dispatches(0, crt_id, 2);
+  first_free = job_start_at[1][long_id[0]] + longint'(job_length[1][long_id[0]][0]);
+  if (cycle < first_free) begin
+    fail($sformatf(
+         "second half started at %0d, errors_at_start any other core was free (%0d)",
+         cycle,
+         first_free
+         ));
+  end
+  if (cycle > first_free + 3 * FRAME_LEN) begin
+    fail($sformatf("second half started at %0d, core free since %0d", cycle, first_free));
+  end
+  wait_idle();
+  check_entries("second_waits");
+  check_charges("second_waits");
+  finish_test("second_waits", errors_at_start);
+endtask
+
+// ENTROPY FAILURE BETWEEN THE HALVES
+task automatic test_entropy_between();
+  int errors_at_start = errors;
+  int long_id[3];
+  int crt_id;
+  int later_id;
+  reset_all();
+  for (int part = 1; part <= 3; part++) begin
+    submit(part, OP_RSA_MODEXP, 2500, 1'b0, 0, long_id[part-1]);
+  end
+  repeat (12) @(posedge clk);
+  submit(0, OP_RSA_CRT_SIGN, 1200, 1'b0, 7, crt_id);
+  wait_dispatches(0, crt_id, 1);
+  repeat (20) @(posedge clk);
+  entropy_fail <= 1'b1;
+  job_cancelled[0][crt_id] = 1'b1;
+  // a CRT job that never starts, and a plain job that needs no entropy
+  submit(4, OP_RSA_CRT_SIGN, 900, 1'b0, 9, later_id);
+  job_cancelled[4][later_id] = 1'b1;
+  submit(5, OP_RSA_MODEXP, 300, 1'b0, 0, later_id);
+  wait_idle();
+  if (job_dispatches[0][crt_id] != 1) begin
+    fail("second half dispatched after the entropy failure");
+  end
+  if (job_used[0][crt_id] != longint'(job_length[0][crt_id][0])) begin
+    fail("CRT job charged other than its first half");
+  end
+  entropy_fail <= 1'b0;
+  check_entries("entropy_between");
+  check_charges("entropy_between");
+  finish_test("entropy_between", errors_at_start);
+endtask
+
+// PARTITION RESET WHILE BOTH HALVES RUN
+task automatic test_reset_crt();
+  int errors_at_start = errors;
+  int crt_id;
+  int other_id[2];
+  int queued_id[2];
+  int after_id;
+  int unsigned waited;
+  reset_all();
+  submit(2, OP_RSA_CRT_SIGN, 6000, 1'b0, 11, crt_id);
+  submit(3, OP_RSA_MODEXP, 2000, 1'b0, 0, other_id[0]);
+  submit(3, OP_RSA_CRT_SIGN, 3000, 1'b0, 12, other_id[1]);
+  wait_dispatches(2, crt_id, 2);
+  submit(2, OP_RSA_MODEXP, 800, 1'b0, 0, queued_id[0]);
+  submit(2, OP_RSA_CRT_SIGN, 800, 1'b0, 11, queued_id[1]);
+  repeat (100) @(posedge clk);
+  part_reset[2] <= 1'b1;
+  for (int id = 0; id < IDS; id++) begin
+    if (job_state[2][id] == JOB_WAITING) begin
+      job_reset[2][id] = 1'b1;
+    end
+  end
+  @(posedge clk);
+  waited = 0;
+  while (!part_idle[2] && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!part_idle[2]) begin
+    fail("partition 2 not idle 1000 cycles after its reset");
+  end
+  if (job_ho_frees[2][crt_id] != 1) begin
+    fail($sformatf("reset CRT job freed its entry %0d times", job_ho_frees[2][crt_id]));
+  end
+  for (int core = 0; core < NC; core++) begin
+    if (cores[core].busy && cores[core].job.part == 2) begin
+      fail($sformatf("core %0d still runs partition 2 after its reset", core));
+    end
+  end
+  part_reset[2] <= 1'b0;
+  for (int id = 0; id < IDS; id++) begin
+    if (job_reset[2][id]) begin
+      job_state[2][id] = JOB_FREE;
+      job_reset[2][id] = 1'b0;
+      outstanding[2]--;
+    end
+  end
+  @(posedge clk);
+  // the same key runs again, so the reset released its locks
+  submit(2, OP_RSA_CRT_SIGN, 900, 1'b0, 11, after_id);
+  wait_idle();
+  if (job_state[2][after_id] != JOB_DONE) begin
+    fail("CRT job on the reset partition's key did not complete");
+  end
+  check_charges("reset_crt");
+  finish_test("reset_crt", errors_at_start);
+endtask
+
+// BLINDING LOCK ACROSS HALVES
+task automatic test_lock();
+  int errors_at_start = errors;
+  int first_id;
+  int second_id;
+  int other_id;
+  reset_all();
+  // a large quantum keeps partition 0 in credit, so only the lock holds its second job back
+  base_quantum <= cost_t'(100000);
+  repeat (20) @(posedge clk);
+  submit(0, OP_RSA_CRT_SIGN, 2000, 1'b0, 21, first_id);
+  submit(0, OP_RSA_CRT_SIGN, 2000, 1'b0, 21, second_id);
+  // two cores stay free while the first job runs
+  wait_dispatches(0, first_id, 2);
+  repeat (200) @(posedge clk);
+  submit(1, OP_RSA_CRT_SIGN, 2000, 1'b0, 22, other_id);
+  wait_idle();
+  // the dispatch monitor checks every dispatch against the running halves
+  if (job_start_at[0][second_id] < job_start_at[0][first_id] + longint'(job_length[0][first_id][0])) begin
+    fail("second job on the key started before the first released its lock");
+  end
+  check_entries("lock");
+  check_charges("lock");
+  finish_test("lock", errors_at_start);
+endtask
+
+// LIGHT LOAD
+// Three partitions keep every core busy. A light partition that ran a large job goes idle long
+// enough to repay its debt, then its next job must start within the remaining run time of the
+// first core to free plus 200 cycles.
+task automatic test_light_load();
+  int errors_at_start = errors;
+  int id;
+  int light_id;
+  longint unsigned next_light;
+  int lights = 0;
+  reset_all();
+  next_light = cycle + 2000;
+  while (lights < 6) begin
+    logic submitted = 1'b0;
+    for (int part = 0; part < 3 && !submitted; part++) begin
+      if (outstanding[part] < 5) begin
+        submit(part, OP_RSA_MODEXP, 3000 + $urandom_range(3000), 1'b0, 0, id);
+        submitted = 1'b1;
+      end
+    end
+    if (!submitted && cycle >= next_light) begin
+      int unsigned remaining = '1;
+      for (int core = 0; core < NC; core++) begin
+        if (!cores[core].busy) begin
+          remaining = 0;
+        end else if (cores[core].length - cores[core].age < remaining) begin
+          remaining = cores[core].length - cores[core].age;
+        end
+      end
+      submit(7, OP_RSA_MODEXP, (lights == 0) ? 20000 : 2000, 1'b0, 0, light_id);
+      wait_dispatches(7, light_id, 1);
+      if (job_start_at[7][light_id] - job_ready_at[7][light_id] > longint'(remaining) + 200) begin
+        fail($sformatf(
+             "light job waited %0d cycles, first core free after %0d",
+             job_start_at[7][light_id] - job_ready_at[7][light_id],
+             remaining
+             ));
+      end
+      lights++;
+      next_light = cycle + 40000;
+    end
+    if (!submitted) begin
+      @(posedge clk);
+    end
+  end
+  wait_idle(400_000);
+  check_charges("light_load");
+  finish_test("light_load", errors_at_start);
+endtask
+
+// FAIRNESS
+// Four backlogged partitions with weights 1:2:4:8 and mixed jobs. Core-cycles are counted at
+// the cores after a warm-up, and each share must be within 5% of its weight's share.
+task automatic test_fairness();
+  int errors_at_start = errors;
+  int id;
+  int unsigned weights[4] = '{1, 2, 4, 8};
+  longint unsigned start_held[4];
+  longint unsigned total;
+  longint unsigned run_cycles = 1_000_000;
+  longint unsigned warmup = 50_000;
+  longint unsigned stop_at;
+  logic measuring = 1'b0;
+  bit no_crt = $test$plusargs("no_crt");
+  string fairness_cycles;
+  if ($value$plusargs("fairness_cycles=%d", run_cycles)) begin
+  end
+  reset_all();
+  for (int part = 0; part < 4; part++) begin
+    part_cfg[part] <= '{weight: 8'(weights[part]), quota: 4'd8};
+  end
+  @(posedge clk);
+  stop_at = cycle + warmup + run_cycles;
+  while (cycle < stop_at) begin
+    logic submitted = 1'b0;
+    if (!measuring && cycle >= stop_at - run_cycles) begin
+      measuring = 1'b1;
+      for (int part = 0; part < 4; part++) begin
+        start_held[part] = held[part];
+      end
+    end
+    for (int part = 0; part < 4 && !submitted; part++) begin
+      if (outstanding[part] < 7) begin
+        if (!no_crt && $urandom_range(3) == 0) begin
+          submit(part, OP_RSA_CRT_SIGN, 4000 + $urandom_range(4000), 1'b0,
+                 part * 16 + next_id[part], id);
+        end else begin
+          submit(part, OP_RSA_MODEXP, 2000 + $urandom_range(6000), 1'($urandom_range(1)), 0, id);
+        end
+        submitted = 1'b1;
+      end
+    end
+    if (!submitted) begin
+      @(posedge clk);
+    end
+  end
+  total = 0;
+  for (int part = 0; part < 4; part++) begin
+    total += held[part] - start_held[part];
+  end
+  for (int part = 0; part < 4; part++) begin
+    real share;
+    real expected;
+    share = real'(held[part] - start_held[part]) / real'(total);
+    expected = real'(weights[part]) / 15.0;
+    $display("tb_sched: fairness partition %0d weight %0d share %0.4f expected %0.4f", part,
+             weights[part], share, expected);
+    if (share < expected * 0.95 || share > expected * 1.05) begin
+      fail($sformatf("partition %0d share %0.4f outside 5%% of %0.4f", part, share, expected));
+    end
+  end
+  if (total < longint'(NC) * run_cycles * 95 / 100) begin
+    fail($sformatf("cores busy %0d of %0d core-cycles", total, longint'(NC) * run_cycles));
+  end
+  wait_idle(400_000);
+  check_charges("fairness");
+  finish_test("fairness", errors_at_start);
+endtask

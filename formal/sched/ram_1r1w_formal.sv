@@ -1,0 +1,26 @@
+// Behavioral stand-in for the two-port RAM wrapper, free of the wrapper's SVA.
+module srg_ram_1r1w #(
+    parameter int unsigned DEPTH = 512,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                     clk_i,
+    input  logic                     re_i,
+    input  logic [$clog2(DEPTH)-1:0] raddr_i,
+    output logic [        WIDTH-1:0] rdata_o,
+    input  logic                     we_i,
+    input  logic [$clog2(DEPTH)-1:0] waddr_i,
+    input  logic [        WIDTH-1:0] wdata_i
+);
+
+  logic [WIDTH-1:0] memory[DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      memory[waddr_i] <= wdata_i;
+    end
+    if (re_i) begin
+      rdata_o <= memory[raddr_i];
+    end
+  end
+
+endmodule
