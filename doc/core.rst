@@ -245,7 +245,8 @@ this, because a request still running would delay the scrub.
 An ``abort_i`` pulse is held until the job ends. The sequencer stops at its next instruction
 boundary, which is at most one product away, and the core then scrubs as usual and reports the job
 with ``aborted`` set and the cycles it used. An abort that arrives during the scrub marks the job
-aborted without shortening the scrub.
+aborted without shortening the scrub. The core clears its abort flag in the report cycle, because
+the sequencer of the next job samples the flag in the dispatch cycle.
 
 Verification
 ------------

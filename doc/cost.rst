@@ -175,8 +175,11 @@ R(w) forms R mod N = 2^(32 w) - N for a modulus of at least 2^(32 w - 1), and Q(
 from it with w doublings and five squarings. One Miller-Rabin round on w words, from its first step
 to its return, takes
 
-  M(w) = a(CONST, w) + a(LSUB, w) + w + 4 + R(w) + a(MODSUB, w) + 1 + Q(w) + 2 p(w) +
-  5 a(COPY, w) + 4 + 7 (p(w) + a(COPY, w) + 1) + 8 w (5 p(w) + 6 a(CMP, w) + 24) + 1
+  M(w) = a(CONST, w) + 2 a(LSUB, w) + w + 3 + a(ZERO, w) + a(CMP, w) + a(MODSUB, w) + 1 + Q(w) +
+  2 p(w) + 5 a(COPY, w) + 4 + 7 (p(w) + a(COPY, w) + 1) + 8 w (5 p(w) + 6 a(CMP, w) + 24) + 1
+
+The round forms R mod N in line, with the jump after its compare but without the call and return
+of the subroutine.
 
 RSA_MODEXP
 ~~~~~~~~~~
@@ -195,7 +198,7 @@ with e = 2 max(1, ceil(l / 64)) and Z the number of zero digits. F is zero for a
 least 2^(n-1). A shorter modulus of ``len`` bits gets R mod N in Montgomery form over its own
 w = ceil(len / 32) words, starting from 2^(len-1):
 
-  F = m + 9 + a(ZERO, w) + 3 a(COPY, w) + a(COPY, m) + 2 a(CONST, 1) + c (a(MODDBL, w) + 1) +
+  F = m + 8 + a(ZERO, w) + 3 a(COPY, w) + a(COPY, m) + 2 a(CONST, 1) + c (a(MODDBL, w) + 1) +
   a(MODDBL, w) + t (p(w) + 6) + u p(w) + a(CONST, w)
 
 with c = 32 w - len + 1, t = floor(log2 m) + 5 and u the number of one bits of m. The charge takes
@@ -290,7 +293,7 @@ A job that ends early is refunded to the cycles it used. L then is:
      - 4 + x(KEY_IN, m) + x(STAGE_IN, m) + a(CMP, m)
    * - Miller-Rabin candidate below 2^(n-1)
      - ``OUT_OF_RANGE``
-     - 8 + 3 x(STAGE_IN, m) + q + a(CONST, m) + 2 a(LSUB, m) + a(ZERO, m) + a(CMP, m) + m
+     - 6 + 3 x(STAGE_IN, m) + q + a(CONST, m) + 2 a(LSUB, m) + a(ZERO, m) + a(CMP, m) + m
    * - verify mismatch
      - ``VERIFY_FAIL``
      - L_second - x(OUT, m)
@@ -327,35 +330,35 @@ Costs of the default build (P = 8, M = 128, S = 1,025), computed from the formul
    * - 512
      - 20,363
      - 26,303
-     - 71,816
-     - 79,153
+     - 71,813
+     - 79,147
      - 4,270
-     - 7,049
-     - 56,268
+     - 7,048
+     - 56,267
    * - 1,024
      - 61,072
      - 74,381
-     - 280,832
-     - 257,409
+     - 280,829
+     - 257,403
      - 8,646
-     - 14,260
-     - 220,697
+     - 14,259
+     - 220,696
    * - 2,048
      - 234,968
      - 278,609
-     - 1,659,272
-     - 1,018,449
+     - 1,659,269
+     - 1,018,443
      - 26,406
-     - 41,899
-     - 1,408,831
+     - 41,898
+     - 1,408,830
    * - 4,096
      - 1,486,772
      - 1,649,313
-     - 11,646,104
-     - 6,255,745
+     - 11,646,101
+     - 6,255,739
      - 95,718
-     - 147,322
-     - 10,866,696
+     - 147,321
+     - 10,866,695
 
 An RSA-2048 signature holds cores for 513,577 cycles, which gives 747 signatures per second on four
 cores at 96 MHz.

@@ -132,8 +132,11 @@ module srg_core
           end
         end
 
+        // The abort is cleared here rather than at the next dispatch, because the sequencer
+        // samples it in the dispatch cycle.
         JOB_REPORT: begin
           state_q <= JOB_IDLE;
+          abort_q <= 1'b0;
         end
 
         default: state_q <= JOB_IDLE;

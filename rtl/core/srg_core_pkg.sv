@@ -215,7 +215,7 @@ package srg_core_pkg;
         ones++;
       end
     end
-    cycles = m + 9 + rsa_alu(ALU_ZERO, m) + 4 * copy + 2 * rsa_alu(ALU_CONST, 1);
+    cycles = m + 8 + rsa_alu(ALU_ZERO, m) + 4 * copy + 2 * rsa_alu(ALU_CONST, 1);
     cycles += 32 * (doubling + 1) + doubling + top * (product + 6) + ones * product;
     return cycles + rsa_alu(ALU_CONST, m);
   endfunction
@@ -279,7 +279,8 @@ package srg_core_pkg;
     product = rsa_product(w, num_pe);
     copy = rsa_alu(ALU_COPY, w);
     compare = rsa_alu(ALU_CMP, w);
-    cycles = rsa_alu(ALU_CONST, w) + rsa_alu(ALU_LSUB, w) + w + 4 + rsa_reduce_r(w);
+    cycles = rsa_alu(ALU_CONST, w) + 2 * rsa_alu(ALU_LSUB, w) + w + 3;
+    cycles += rsa_alu(ALU_ZERO, w) + rsa_alu(ALU_CMP, w);
     cycles += rsa_alu(ALU_MODSUB, w) + 1 + rsa_square_r(w, num_pe);
     cycles += 2 * product + 5 * copy + 4 + 7 * (product + copy + 1);
     return cycles + 8 * w * (5 * product + 6 * compare + 24) + 1;

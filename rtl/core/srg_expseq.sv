@@ -527,11 +527,13 @@ module srg_expseq
                 state_q      <= ST_CHECK;
               end
               U_SCAN: begin
-                zeros_q  <= '0;
-                length_q <= '0;
-                found_q  <= 1'b0;
-                scan_q   <= '0;
-                state_q  <= ST_SCAN;
+                exp_addr_q <= register_addr;
+                exp_bank_q <= sel_x.where.bank;
+                zeros_q    <= '0;
+                length_q   <= '0;
+                found_q    <= 1'b0;
+                scan_q     <= '0;
+                state_q    <= ST_SCAN;
               end
               U_FLAG: begin
                 pc_q <= pc_q + pc_t'(1);

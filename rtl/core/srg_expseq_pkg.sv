@@ -23,7 +23,7 @@ package srg_expseq_pkg;
     U_JUMP  = 4'd3,   // conditional, target in imm
     U_SET   = 4'd4,   // load a sequencer register
     U_DIGIT = 4'd5,   // next exponent digit
-    U_SCAN  = 4'd6,   // trailing zeros or bit length of the exponent register
+    U_SCAN  = 4'd6,   // trailing zeros or bit length of x, which becomes the exponent register
     U_FLAG  = 4'd7,   // Miller-Rabin witness flags from the last compare
     U_CALL  = 4'd8,
     U_RET   = 4'd9,

@@ -128,10 +128,11 @@ module srg_expseq_rom
     return word;
   endfunction
 
-  function automatic uinst_t op_scan(uscan_e mode);
+  function automatic uinst_t op_scan(uscan_e mode, ureg_e source);
     uinst_t word;
     word    = op_blank(U_SCAN);
     word.op = 4'(mode);
+    word.x  = source;
     return word;
   endfunction
 
@@ -153,10 +154,10 @@ module srg_expseq_rom
   always_comb begin
     case (opcode_i)
       OP_RSA_MODEXP: entry_o = PC_W'(0);
-      OP_RSA_MR_ROUND: entry_o = PC_W'(59);
-      OP_RSA_CRT_SIGN: entry_o = PC_W'(65);
-      OP_RSA_IMPORT: entry_o = PC_W'(210);
-      default: entry_o = PC_W'(301);
+      OP_RSA_MR_ROUND: entry_o = PC_W'(58);
+      OP_RSA_CRT_SIGN: entry_o = PC_W'(64);
+      OP_RSA_IMPORT: entry_o = PC_W'(211);
+      default: entry_o = PC_W'(302);
     endcase
   end
 
@@ -164,8 +165,8 @@ module srg_expseq_rom
   always_comb begin
     case (pc_i)
       // modexp
-      PC_W'(0): word_o = op_jump(J_NOT_PUBLIC, PC_W'(302));
-      PC_W'(1): word_o = op_jump(J_LONG_EXP, PC_W'(303));
+      PC_W'(0): word_o = op_jump(J_NOT_PUBLIC, PC_W'(303));
+      PC_W'(1): word_o = op_jump(J_LONG_EXP, PC_W'(304));
       PC_W'(2):
       word_o = op_xfer(XFER_STAGE_IN, RG_NONE, SZ_M, 1'b1, 1'b0, 8'd0, 2'd1, 1'b1, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
@@ -184,7 +185,7 @@ module srg_expseq_rom
       PC_W'(9): word_o = op_alu(ALU_CMP, RG_R2, RG_B7, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
       PC_W'(10): word_o = op_jump(J_NOT_LESS, PC_W'(34));
       // modexp square r
-      PC_W'(11): word_o = op_call(PC_W'(202));
+      PC_W'(11): word_o = op_call(PC_W'(203));
       PC_W'(12): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_SLOT1, RG_TMP, SZ_M, 1'b0, 1'b1);
       PC_W'(13): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_M, 1'b0, 1'b0, 8'd0);
       PC_W'(14): word_o = op_set(S_TABLE, RG_NONE, 8'd2);
@@ -216,412 +217,413 @@ module srg_expseq_rom
                        1'b0);
       PC_W'(33): word_o = op_end(E_OK);
       // modexp short
-      PC_W'(34): word_o = op_set(S_EXP_REG, RG_B7, 8'd0);
-      PC_W'(35): word_o = op_scan(SC_LENGTH);
-      PC_W'(36): word_o = op_set(S_WORDS, RG_NONE, 8'd2);
-      PC_W'(37): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(38): word_o = op_const(RG_B6_TOP, SZ_ONE, C_TOP);
-      PC_W'(39): word_o = op_alu(ALU_COPY, RG_B6, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(40): word_o = op_set(S_COUNT_FILL, RG_NONE, 8'd0);
+      PC_W'(34): word_o = op_scan(SC_LENGTH, RG_B7);
+      PC_W'(35): word_o = op_set(S_WORDS, RG_NONE, 8'd2);
+      PC_W'(36): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(37): word_o = op_const(RG_B6_TOP, SZ_ONE, C_TOP);
+      PC_W'(38): word_o = op_alu(ALU_COPY, RG_B6, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(39): word_o = op_set(S_COUNT_FILL, RG_NONE, 8'd0);
       // modexp fill
-      PC_W'(41): word_o = op_alu(ALU_MODDBL, RG_ACC, RG_NONE, RG_TMP, SZ_M, 1'b0, 1'b1, 8'd0);
-      PC_W'(42): word_o = op_jump(J_LOOP, PC_W'(41));
-      PC_W'(43): word_o = op_alu(ALU_MODDBL, RG_ACC, RG_NONE, RG_TMP, SZ_M, 1'b0, 1'b1, 8'd0);
-      PC_W'(44): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(45): word_o = op_const(RG_A6, SZ_ONE, C_BITS);
-      PC_W'(46): word_o = op_set(S_EXP_REG, RG_A6, 8'd0);
-      PC_W'(47): word_o = op_set(S_POS_HALF, RG_NONE, 8'd1);
+      PC_W'(40): word_o = op_alu(ALU_MODDBL, RG_ACC, RG_NONE, RG_TMP, SZ_M, 1'b0, 1'b1, 8'd0);
+      PC_W'(41): word_o = op_jump(J_LOOP, PC_W'(40));
+      PC_W'(42): word_o = op_alu(ALU_MODDBL, RG_ACC, RG_NONE, RG_TMP, SZ_M, 1'b0, 1'b1, 8'd0);
+      PC_W'(43): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(44): word_o = op_const(RG_A6, SZ_ONE, C_BITS);
+      PC_W'(45): word_o = op_set(S_EXP_REG, RG_A6, 8'd0);
+      PC_W'(46): word_o = op_set(S_POS_HALF, RG_NONE, 8'd1);
       // modexp power
-      PC_W'(48): word_o = op_digit(DG_FIXED, 8'd1, SZ_M);
-      PC_W'(49): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(50): word_o = op_jump(J_DIGIT_ZERO, PC_W'(52));
-      PC_W'(51): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(47): word_o = op_digit(DG_FIXED, 8'd1, SZ_M);
+      PC_W'(48): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(49): word_o = op_jump(J_DIGIT_ZERO, PC_W'(51));
+      PC_W'(50): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_M, 1'b0, 1'b1);
       // modexp power next
-      PC_W'(52): word_o = op_jump(J_POS_NZ, PC_W'(48));
-      PC_W'(53): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd1);
-      PC_W'(54): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(55): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(56): word_o = op_set(S_WORDS, RG_NONE, 8'd0);
-      PC_W'(57): word_o = op_alu(ALU_COPY, RG_A7, RG_NONE, RG_R2, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(58): word_o = op_jump(J_ALWAYS, PC_W'(11));
+      PC_W'(51): word_o = op_jump(J_POS_NZ, PC_W'(47));
+      PC_W'(52): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd1);
+      PC_W'(53): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(54): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(55): word_o = op_set(S_WORDS, RG_NONE, 8'd0);
+      PC_W'(56): word_o = op_alu(ALU_COPY, RG_A7, RG_NONE, RG_R2, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(57): word_o = op_jump(J_ALWAYS, PC_W'(11));
       // witness
-      PC_W'(59):
+      PC_W'(58):
       word_o = op_xfer(XFER_STAGE_IN, RG_NONE, SZ_M, 1'b1, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(60): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_M, 1'b0, 1'b0);
-      PC_W'(61):
+      PC_W'(59): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_M, 1'b0, 1'b0);
+      PC_W'(60):
       word_o = op_xfer(XFER_STAGE_IN, RG_R1, SZ_M, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(62):
+      PC_W'(61):
       word_o = op_xfer(XFER_STAGE_IN, RG_A2, SZ_M, 1'b0, 1'b0, 8'd0, 2'd1, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(63): word_o = op_call(PC_W'(161));
-      PC_W'(64): word_o = op_end(E_WITNESS);
+      PC_W'(62): word_o = op_call(PC_W'(160));
+      PC_W'(63): word_o = op_end(E_WITNESS);
       // sign
-      PC_W'(65): word_o = op_jump(J_NOT_HALF, PC_W'(302));
-      PC_W'(66):
-      word_o = op_xfer(XFER_KEY_IN, RG_R1, SZ_M, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd0, 2'd1,
+      PC_W'(64): word_o = op_jump(J_NOT_HALF, PC_W'(303));
+      PC_W'(65):
+      word_o = op_xfer(XFER_KEY_IN, RG_R2, SZ_M, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd0, 2'd1,
                        3'd0, 1'b0);
-      PC_W'(67):
+      PC_W'(66):
       word_o = op_xfer(XFER_STAGE_IN, RG_A4, SZ_M, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(68): word_o = op_alu(ALU_CMP, RG_A4, RG_R1, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(69): word_o = op_jump(J_NOT_LESS, PC_W'(304));
-      PC_W'(70):
+      PC_W'(67): word_o = op_alu(ALU_CMP, RG_A4, RG_R2, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(68): word_o = op_jump(J_NOT_LESS, PC_W'(305));
+      PC_W'(69):
       word_o = op_xfer(XFER_KEY_IN, RG_NONE, SZ_HE, 1'b1, 1'b0, 8'd8, 2'd0, 1'b0, 4'd0, 2'd1, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(71): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_H, 1'b0, 1'b0);
-      PC_W'(72):
+      PC_W'(70): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_H, 1'b0, 1'b0);
+      PC_W'(71):
       word_o = op_xfer(XFER_KEY_IN, RG_B4, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd7, 2'd2, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(73):
+      PC_W'(72):
       word_o = op_xfer(XFER_KEY_IN, RG_B5, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd8, 2'd2, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(74): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_B4, RG_R0, SZ_H, 1'b0, 1'b0);
-      PC_W'(75): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_B5, RG_R1, SZ_H, 1'b0, 1'b0);
-      PC_W'(76):
+      PC_W'(73): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_B4, RG_R0, SZ_H, 1'b0, 1'b0);
+      PC_W'(74): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_B5, RG_R1, SZ_H, 1'b0, 1'b0);
+      PC_W'(75):
       word_o = op_xfer(XFER_KEY_OUT, RG_R0, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd7, 2'd2, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(77):
+      PC_W'(76):
       word_o = op_xfer(XFER_KEY_OUT, RG_R1, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd8, 2'd2, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(78): word_o = op_alu(ALU_COPY, RG_R0, RG_NONE, RG_B4, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(79): word_o = op_alu(ALU_COPY, RG_R1, RG_NONE, RG_B5, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(80):
+      PC_W'(77): word_o = op_alu(ALU_COPY, RG_R0, RG_NONE, RG_B4, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(78): word_o = op_alu(ALU_COPY, RG_R1, RG_NONE, RG_B5, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(79):
       word_o = op_xfer(XFER_KEY_IN, RG_R2, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd1, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(81): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_H, 1'b0, 1'b0, 8'd1);
-      PC_W'(82): word_o = op_mmul(MMUL_MUL, RG_R2, RG_B6, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(83): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT0, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(84): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_R2, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(85): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A4_HI, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(86): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B7, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(87): word_o = op_mmul(MMUL_MUL, RG_R2, RG_A4, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(88): word_o = op_alu(ALU_MODADD, RG_ACC, RG_B7, RG_TMP, SZ_H, 1'b0, 1'b1, 8'd0);
-      PC_W'(89): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B4, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(90): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(91): word_o = op_set(S_TABLE, RG_NONE, 8'd2);
-      PC_W'(92): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd15);
+      PC_W'(80): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_H, 1'b0, 1'b0, 8'd1);
+      PC_W'(81): word_o = op_mmul(MMUL_MUL, RG_R2, RG_B6, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(82): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT0, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(83): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_R2, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(84): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A4_HI, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(85): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B7, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(86): word_o = op_mmul(MMUL_MUL, RG_R2, RG_A4, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(87): word_o = op_alu(ALU_MODADD, RG_ACC, RG_B7, RG_TMP, SZ_H, 1'b0, 1'b1, 8'd0);
+      PC_W'(88): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B4, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(89): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(90): word_o = op_set(S_TABLE, RG_NONE, 8'd2);
+      PC_W'(91): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd15);
       // sign table
-      PC_W'(93): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_SLOT1, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(94): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(95): word_o = op_jump(J_TABLE, PC_W'(93));
-      PC_W'(96):
+      PC_W'(92): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_SLOT1, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(93): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(94): word_o = op_jump(J_TABLE, PC_W'(92));
+      PC_W'(95):
       word_o = op_xfer(XFER_KEY_IN, RG_R1, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd0, 2'd1, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(97): word_o = op_alu(ALU_LSUB, RG_R1, RG_B6, RG_A6, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(98): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B7, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(99):
+      PC_W'(96): word_o = op_alu(ALU_LSUB, RG_R1, RG_B6, RG_A6, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(97): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B7, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(98):
       word_o = op_xfer(XFER_ENTROPY_IN, RG_B7, SZ_TWO, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0,
                        2'd0, 3'd0, 1'b0);
-      PC_W'(100): word_o = op_alu(ALU_LMUL, RG_A6, RG_B7, RG_R1, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(101): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B4, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(102):
+      PC_W'(99): word_o = op_alu(ALU_LMUL, RG_A6, RG_B7, RG_R1, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(100): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B4, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(101):
       word_o = op_xfer(XFER_KEY_IN, RG_B4, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd2, 2'd1, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(103): word_o = op_alu(ALU_LADD, RG_B4, RG_R1, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(104): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(105): word_o = op_set(S_EXP_REG, RG_A7, 8'd0);
-      PC_W'(106): word_o = op_set(S_POS_BLIND, RG_NONE, 8'd0);
+      PC_W'(102): word_o = op_alu(ALU_LADD, RG_B4, RG_R1, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(103): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(104): word_o = op_set(S_EXP_REG, RG_A7, 8'd0);
+      PC_W'(105): word_o = op_set(S_POS_BLIND, RG_NONE, 8'd0);
       // sign digit
-      PC_W'(107): word_o = op_digit(DG_FIXED, 8'd4, SZ_H);
+      PC_W'(106): word_o = op_digit(DG_FIXED, 8'd4, SZ_H);
       // sign square
-      PC_W'(108): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(109): word_o = op_jump(J_LOOP, PC_W'(108));
-      PC_W'(110): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(111): word_o = op_jump(J_POS_NZ, PC_W'(107));
-      PC_W'(112): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B5, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(113): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_H, 1'b0, 1'b1);
-      PC_W'(114): word_o = op_jump(J_FIRST_HALF, PC_W'(159));
-      PC_W'(115): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A5, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(116): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A5, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(117):
+      PC_W'(107): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(108): word_o = op_jump(J_LOOP, PC_W'(107));
+      PC_W'(109): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(110): word_o = op_jump(J_POS_NZ, PC_W'(106));
+      PC_W'(111): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B5, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(112): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_H, 1'b0, 1'b1);
+      PC_W'(113): word_o = op_jump(J_FIRST_HALF, PC_W'(158));
+      PC_W'(114): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A5, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(115): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A5, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(116):
       word_o = op_xfer(XFER_KEY_IN, RG_NONE, SZ_HE, 1'b1, 1'b1, 8'd8, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(118): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_H, 1'b1, 1'b0);
-      PC_W'(119):
+      PC_W'(117): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_H, 1'b1, 1'b0);
+      PC_W'(118):
       word_o = op_xfer(XFER_KEY_IN, RG_R2, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd0, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(120): word_o = op_mmul(MMUL_MUL, RG_R2, RG_A5, RG_TMP, SZ_H, 1'b1, 1'b1);
-      PC_W'(121): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B4, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(122):
+      PC_W'(119): word_o = op_mmul(MMUL_MUL, RG_R2, RG_A5, RG_TMP, SZ_H, 1'b1, 1'b1);
+      PC_W'(120): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B4, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(121):
       word_o = op_xfer(XFER_HO_IN, RG_B7, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(123): word_o = op_mmul(MMUL_MUL, RG_R2, RG_B7, RG_TMP, SZ_H, 1'b1, 1'b1);
-      PC_W'(124): word_o = op_alu(ALU_MODSUB, RG_ACC, RG_B4, RG_TMP, SZ_H, 1'b1, 1'b1, 8'd0);
-      PC_W'(125):
+      PC_W'(122): word_o = op_mmul(MMUL_MUL, RG_R2, RG_B7, RG_TMP, SZ_H, 1'b1, 1'b1);
+      PC_W'(123): word_o = op_alu(ALU_MODSUB, RG_ACC, RG_B4, RG_TMP, SZ_H, 1'b1, 1'b1, 8'd0);
+      PC_W'(124):
       word_o = op_xfer(XFER_KEY_IN, RG_A6, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd4, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(126): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A6, RG_TMP, SZ_H, 1'b1, 1'b1);
-      PC_W'(127): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B4, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(128):
+      PC_W'(125): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A6, RG_TMP, SZ_H, 1'b1, 1'b1);
+      PC_W'(126): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_B4, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(127):
       word_o = op_xfer(XFER_KEY_IN, RG_A6, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd1, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(129): word_o = op_alu(ALU_LMUL, RG_A6, RG_B4, RG_R1, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(130): word_o = op_alu(ALU_LADD, RG_A5, RG_R1, RG_B7, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(131):
+      PC_W'(128): word_o = op_alu(ALU_LMUL, RG_A6, RG_B4, RG_R1, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(129): word_o = op_alu(ALU_LADD, RG_A5, RG_R1, RG_B7, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(130):
       word_o = op_xfer(XFER_KEY_IN, RG_NONE, SZ_M, 1'b1, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd0, 2'd1,
                        3'd0, 1'b0);
-      PC_W'(132): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_M, 1'b0, 1'b0);
-      PC_W'(133):
+      PC_W'(131): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_M, 1'b0, 1'b0);
+      PC_W'(132):
       word_o = op_xfer(XFER_KEY_IN, RG_R1, SZ_M, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd0, 2'd1,
                        3'd0, 1'b0);
-      PC_W'(134): word_o = op_call(PC_W'(197));
-      PC_W'(135): word_o = op_call(PC_W'(202));
-      PC_W'(136): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B7, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(137): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(138): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_SLOT0, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(139): word_o = op_set(S_TABLE, RG_NONE, 8'd2);
-      PC_W'(140): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd3);
+      PC_W'(133): word_o = op_call(PC_W'(198));
+      PC_W'(134): word_o = op_call(PC_W'(203));
+      PC_W'(135): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B7, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(136): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(137): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_SLOT0, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(138): word_o = op_set(S_TABLE, RG_NONE, 8'd2);
+      PC_W'(139): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd3);
       // verify table
-      PC_W'(141): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_SLOT1, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(142): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(143): word_o = op_jump(J_TABLE, PC_W'(141));
-      PC_W'(144):
+      PC_W'(140): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_SLOT1, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(141): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(142): word_o = op_jump(J_TABLE, PC_W'(140));
+      PC_W'(143):
       word_o = op_xfer(XFER_KEY_IN, RG_A6, SZ_TWO, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(145): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(146): word_o = op_set(S_EXP_REG, RG_A6_W1, 8'd0);
-      PC_W'(147): word_o = op_set(S_POS_IMM, RG_NONE, 8'd32);
+      PC_W'(144): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(145): word_o = op_set(S_EXP_REG, RG_A6_W1, 8'd0);
+      PC_W'(146): word_o = op_set(S_POS_IMM, RG_NONE, 8'd32);
       // verify digit
-      PC_W'(148): word_o = op_digit(DG_FIXED, 8'd2, SZ_M);
+      PC_W'(147): word_o = op_digit(DG_FIXED, 8'd2, SZ_M);
       // verify square
-      PC_W'(149): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(150): word_o = op_jump(J_LOOP, PC_W'(149));
-      PC_W'(151): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(152): word_o = op_jump(J_POS_NZ, PC_W'(148));
-      PC_W'(153): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd1);
-      PC_W'(154): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(155): word_o = op_alu(ALU_CMP, RG_ACC, RG_A4, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(156): word_o = op_jump(J_NOT_EQUAL, PC_W'(305));
-      PC_W'(157):
+      PC_W'(148): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(149): word_o = op_jump(J_LOOP, PC_W'(148));
+      PC_W'(150): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(151): word_o = op_jump(J_POS_NZ, PC_W'(147));
+      PC_W'(152): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd1);
+      PC_W'(153): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B6, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(154): word_o = op_alu(ALU_CMP, RG_ACC, RG_A4, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(155): word_o = op_jump(J_NOT_EQUAL, PC_W'(306));
+      PC_W'(156):
       word_o = op_xfer(XFER_OUT, RG_B7, SZ_M, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0, 3'd0,
                        1'b0);
-      PC_W'(158): word_o = op_end(E_OK);
+      PC_W'(157): word_o = op_end(E_OK);
       // sign park
-      PC_W'(159):
+      PC_W'(158):
       word_o = op_xfer(XFER_HO_OUT, RG_ACC, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(160): word_o = op_end(E_OK);
+      PC_W'(159): word_o = op_end(E_OK);
       // round
-      PC_W'(161): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B7, SZ_M, 1'b0, 1'b0, 8'd1);
-      PC_W'(162): word_o = op_alu(ALU_LSUB, RG_R1, RG_B7, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(163): word_o = op_set(S_EXP_REG, RG_A7, 8'd0);
-      PC_W'(164): word_o = op_scan(SC_ZEROS);
-      PC_W'(165): word_o = op_call(PC_W'(197));
-      PC_W'(166): word_o = op_alu(ALU_MODSUB, RG_B3, RG_R2, RG_A4, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(167): word_o = op_call(PC_W'(202));
-      PC_W'(168): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A2, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(169): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(170): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_SLOT0, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(171): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_SLOT1, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(172): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A5, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(173): word_o = op_alu(ALU_COPY, RG_SLOT1, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(174): word_o = op_set(S_TABLE_ODD, RG_NONE, 8'd3);
-      PC_W'(175): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd15);
+      PC_W'(160): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B7, SZ_M, 1'b0, 1'b0, 8'd1);
+      PC_W'(161): word_o = op_alu(ALU_LSUB, RG_R1, RG_B7, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(162): word_o = op_scan(SC_ZEROS, RG_A7);
+      PC_W'(163): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B3, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(164): word_o = op_alu(ALU_LSUB, RG_B3, RG_R1, RG_R2, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(165): word_o = op_alu(ALU_CMP, RG_R2, RG_R1, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(166): word_o = op_jump(J_NOT_LESS, PC_W'(305));
+      PC_W'(167): word_o = op_alu(ALU_MODSUB, RG_B3, RG_R2, RG_A4, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(168): word_o = op_call(PC_W'(203));
+      PC_W'(169): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A2, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(170): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(171): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_SLOT0, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(172): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_SLOT1, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(173): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A5, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(174): word_o = op_alu(ALU_COPY, RG_SLOT1, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(175): word_o = op_set(S_TABLE_ODD, RG_NONE, 8'd3);
+      PC_W'(176): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd15);
       // round table
-      PC_W'(176): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A5, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(177): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(178): word_o = op_jump(J_TABLE, PC_W'(176));
-      PC_W'(179): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(180): word_o = op_set(S_WITNESS, RG_NONE, 8'd0);
-      PC_W'(181): word_o = op_set(S_POS_SIZE, RG_NONE, 8'd0);
+      PC_W'(177): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_A5, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(178): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(179): word_o = op_jump(J_TABLE, PC_W'(177));
+      PC_W'(180): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(181): word_o = op_set(S_WITNESS, RG_NONE, 8'd0);
+      PC_W'(182): word_o = op_set(S_POS_SIZE, RG_NONE, 8'd0);
       // round digit
-      PC_W'(182): word_o = op_digit(DG_ODD, 8'd4, SZ_M);
+      PC_W'(183): word_o = op_digit(DG_ODD, 8'd4, SZ_M);
       // round square
-      PC_W'(183): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(184): word_o = op_alu(ALU_CMP, RG_ACC, RG_A4, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(185): word_o = op_flag(FL_MINUS_ONE);
-      PC_W'(186): word_o = op_jump(J_EXIT_EARLY, PC_W'(196));
-      PC_W'(187): word_o = op_jump(J_NO_MUL, PC_W'(194));
-      PC_W'(188): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(189): word_o = op_alu(ALU_CMP, RG_ACC, RG_SLOT0, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(190): word_o = op_flag(FL_ONE);
-      PC_W'(191): word_o = op_alu(ALU_CMP, RG_ACC, RG_A4, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(192): word_o = op_flag(FL_MINUS_ONE);
-      PC_W'(193): word_o = op_jump(J_EXIT_EARLY, PC_W'(196));
+      PC_W'(184): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(185): word_o = op_alu(ALU_CMP, RG_ACC, RG_A4, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(186): word_o = op_flag(FL_MINUS_ONE);
+      PC_W'(187): word_o = op_jump(J_EXIT_EARLY, PC_W'(197));
+      PC_W'(188): word_o = op_jump(J_NO_MUL, PC_W'(195));
+      PC_W'(189): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(190): word_o = op_alu(ALU_CMP, RG_ACC, RG_SLOT0, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(191): word_o = op_flag(FL_ONE);
+      PC_W'(192): word_o = op_alu(ALU_CMP, RG_ACC, RG_A4, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(193): word_o = op_flag(FL_MINUS_ONE);
+      PC_W'(194): word_o = op_jump(J_EXIT_EARLY, PC_W'(197));
       // round next
-      PC_W'(194): word_o = op_jump(J_LOOP, PC_W'(183));
-      PC_W'(195): word_o = op_jump(J_POS_NZ, PC_W'(182));
+      PC_W'(195): word_o = op_jump(J_LOOP, PC_W'(184));
+      PC_W'(196): word_o = op_jump(J_POS_NZ, PC_W'(183));
       // round end
-      PC_W'(196): word_o = op_ret();
+      PC_W'(197): word_o = op_ret();
       // reduce r
-      PC_W'(197): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B3, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(198): word_o = op_alu(ALU_LSUB, RG_B3, RG_R1, RG_R2, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(199): word_o = op_alu(ALU_CMP, RG_R2, RG_R1, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(200): word_o = op_jump(J_NOT_LESS, PC_W'(304));
-      PC_W'(201): word_o = op_ret();
+      PC_W'(198): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B3, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(199): word_o = op_alu(ALU_LSUB, RG_B3, RG_R1, RG_R2, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(200): word_o = op_alu(ALU_CMP, RG_R2, RG_R1, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(201): word_o = op_jump(J_NOT_LESS, PC_W'(305));
+      PC_W'(202): word_o = op_ret();
       // square r
-      PC_W'(202): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(203): word_o = op_set(S_COUNT_M, RG_NONE, 8'd0);
+      PC_W'(203): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(204): word_o = op_set(S_COUNT_M, RG_NONE, 8'd0);
       // square r double
-      PC_W'(204): word_o = op_alu(ALU_MODDBL, RG_ACC, RG_NONE, RG_TMP, SZ_M, 1'b0, 1'b1, 8'd0);
-      PC_W'(205): word_o = op_jump(J_LOOP, PC_W'(204));
-      PC_W'(206): word_o = op_set(S_COUNT, RG_NONE, 8'd5);
+      PC_W'(205): word_o = op_alu(ALU_MODDBL, RG_ACC, RG_NONE, RG_TMP, SZ_M, 1'b0, 1'b1, 8'd0);
+      PC_W'(206): word_o = op_jump(J_LOOP, PC_W'(205));
+      PC_W'(207): word_o = op_set(S_COUNT, RG_NONE, 8'd5);
       // square r square
-      PC_W'(207): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(208): word_o = op_jump(J_LOOP, PC_W'(207));
-      PC_W'(209): word_o = op_ret();
+      PC_W'(208): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(209): word_o = op_jump(J_LOOP, PC_W'(208));
+      PC_W'(210): word_o = op_ret();
       // import
-      PC_W'(210): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A4, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(211):
+      PC_W'(211): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A4, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(212):
       word_o = op_xfer(XFER_STAGE_IN, RG_A4, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(212): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B4, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(213):
+      PC_W'(213): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B4, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(214):
       word_o = op_xfer(XFER_STAGE_IN, RG_B4, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd1, 1'b0);
-      PC_W'(214):
+      PC_W'(215):
       word_o = op_xfer(XFER_STAGE_IN, RG_A5, SZ_M, 1'b0, 1'b0, 8'd0, 2'd1, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd5, 1'b0);
-      PC_W'(215): word_o = op_alu(ALU_LMUL, RG_A4, RG_B4, RG_R1, SZ_H, 1'b0, 1'b0, 8'd0);
-      PC_W'(216): word_o = op_alu(ALU_CMP, RG_R1, RG_A5, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(217): word_o = op_jump(J_NOT_EQUAL, PC_W'(306));
-      PC_W'(218): word_o = op_check(CK_TOP, RG_A4, SZ_H);
-      PC_W'(219): word_o = op_jump(J_NOT_EQUAL, PC_W'(306));
-      PC_W'(220): word_o = op_check(CK_TOP, RG_B4, SZ_H);
-      PC_W'(221): word_o = op_jump(J_NOT_EQUAL, PC_W'(306));
-      PC_W'(222): word_o = op_check(CK_TOP, RG_A5, SZ_M);
-      PC_W'(223): word_o = op_jump(J_NOT_EQUAL, PC_W'(306));
-      PC_W'(224):
+      PC_W'(216): word_o = op_alu(ALU_LMUL, RG_A4, RG_B4, RG_R1, SZ_H, 1'b0, 1'b0, 8'd0);
+      PC_W'(217): word_o = op_alu(ALU_CMP, RG_R1, RG_A5, RG_NONE, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(218): word_o = op_jump(J_NOT_EQUAL, PC_W'(307));
+      PC_W'(219): word_o = op_check(CK_TOP, RG_A4, SZ_H);
+      PC_W'(220): word_o = op_jump(J_NOT_EQUAL, PC_W'(307));
+      PC_W'(221): word_o = op_check(CK_TOP, RG_B4, SZ_H);
+      PC_W'(222): word_o = op_jump(J_NOT_EQUAL, PC_W'(307));
+      PC_W'(223): word_o = op_check(CK_TOP, RG_A5, SZ_M);
+      PC_W'(224): word_o = op_jump(J_NOT_EQUAL, PC_W'(307));
+      PC_W'(225):
       word_o = op_xfer(XFER_STAGE_IN, RG_B5, SZ_TWO, 1'b0, 1'b0, 8'd0, 2'd2, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd5, 1'b0);
-      PC_W'(225): word_o = op_check(CK_EXPONENT, RG_B5, SZ_ONE);
-      PC_W'(226): word_o = op_jump(J_NOT_EQUAL, PC_W'(306));
-      PC_W'(227):
+      PC_W'(226): word_o = op_check(CK_EXPONENT, RG_B5, SZ_ONE);
+      PC_W'(227): word_o = op_jump(J_NOT_EQUAL, PC_W'(307));
+      PC_W'(228):
       word_o = op_xfer(XFER_KEY_OUT, RG_A4, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(228):
+      PC_W'(229):
       word_o = op_xfer(XFER_KEY_OUT, RG_B4, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd1, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(229): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
-      PC_W'(230):
+      PC_W'(230): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
+      PC_W'(231):
       word_o = op_xfer(XFER_STAGE_IN, RG_A6, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd2, 1'b0);
-      PC_W'(231):
+      PC_W'(232):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd2, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(232): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
-      PC_W'(233):
+      PC_W'(233): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
+      PC_W'(234):
       word_o = op_xfer(XFER_STAGE_IN, RG_A6, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd3, 1'b0);
-      PC_W'(234):
+      PC_W'(235):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd3, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(235): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
-      PC_W'(236):
+      PC_W'(236): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
+      PC_W'(237):
       word_o = op_xfer(XFER_STAGE_IN, RG_A6, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd4, 1'b0);
-      PC_W'(237):
+      PC_W'(238):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd4, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(238): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_FS, 1'b0, 1'b0, 8'd0);
-      PC_W'(239):
+      PC_W'(239): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_FS, 1'b0, 1'b0, 8'd0);
+      PC_W'(240):
       word_o = op_xfer(XFER_STAGE_IN, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd5, 1'b0);
-      PC_W'(240):
+      PC_W'(241):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_FS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(241): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_FS, 1'b0, 1'b0, 8'd0);
-      PC_W'(242):
+      PC_W'(242): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_FS, 1'b0, 1'b0, 8'd0);
+      PC_W'(243):
       word_o = op_xfer(XFER_STAGE_IN, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0, 2'd1, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd5, 1'b0);
-      PC_W'(243):
+      PC_W'(244):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_FS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd0, 2'd1,
                        3'd0, 1'b0);
-      PC_W'(244): word_o = op_set(S_PASS, RG_NONE, 8'd0);
-      PC_W'(245): word_o = op_set(S_WORDS, RG_NONE, 8'd1);
+      PC_W'(245): word_o = op_set(S_PASS, RG_NONE, 8'd0);
+      PC_W'(246): word_o = op_set(S_WORDS, RG_NONE, 8'd1);
       // import prime
-      PC_W'(246):
+      PC_W'(247):
       word_o = op_xfer(XFER_STAGE_IN, RG_NONE, SZ_HE, 1'b1, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0,
                        2'd0, 3'd0, 1'b1);
-      PC_W'(247): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_M, 1'b0, 1'b0);
-      PC_W'(248):
+      PC_W'(248): word_o = op_mmul(MMUL_QINIT, RG_NONE, RG_NONE, RG_NONE, SZ_M, 1'b0, 1'b0);
+      PC_W'(249):
       word_o = op_xfer(XFER_STAGE_IN, RG_R1, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b1);
-      PC_W'(249): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A2, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(250):
+      PC_W'(250): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A2, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(251):
       word_o = op_xfer(XFER_ENTROPY_IN, RG_A2, SZ_TWO, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0,
                        2'd0, 3'd0, 1'b0);
-      PC_W'(251): word_o = op_call(PC_W'(161));
-      PC_W'(252): word_o = op_flag(FL_RESULT);
-      PC_W'(253): word_o = op_jump(J_NOT_EQUAL, PC_W'(306));
-      PC_W'(254):
+      PC_W'(252): word_o = op_call(PC_W'(160));
+      PC_W'(253): word_o = op_flag(FL_RESULT);
+      PC_W'(254): word_o = op_jump(J_NOT_EQUAL, PC_W'(307));
+      PC_W'(255):
       word_o = op_xfer(XFER_STAGE_IN, RG_R1, SZ_HE, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b1);
-      PC_W'(255): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd2);
-      PC_W'(256): word_o = op_alu(ALU_LSUB, RG_R1, RG_B6, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(257): word_o = op_call(PC_W'(197));
-      PC_W'(258): word_o = op_call(PC_W'(202));
-      PC_W'(259): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
-      PC_W'(260): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(261):
+      PC_W'(256): word_o = op_alu(ALU_CONST, RG_NONE, RG_NONE, RG_B6, SZ_M, 1'b0, 1'b0, 8'd2);
+      PC_W'(257): word_o = op_alu(ALU_LSUB, RG_R1, RG_B6, RG_A7, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(258): word_o = op_call(PC_W'(198));
+      PC_W'(259): word_o = op_call(PC_W'(203));
+      PC_W'(260): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
+      PC_W'(261): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(262):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd5, 2'd1, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(262): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B7, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(263):
+      PC_W'(263): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_B7, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(264):
       word_o = op_xfer(XFER_ENTROPY_IN, RG_B7, SZ_TWO, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0,
                        2'd0, 3'd0, 1'b0);
-      PC_W'(264): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B7, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(265): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(266): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_SLOT0, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(267): word_o = op_set(S_TABLE, RG_NONE, 8'd2);
-      PC_W'(268): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd15);
+      PC_W'(265): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_B7, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(266): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_SLOT1, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(267): word_o = op_alu(ALU_COPY, RG_R2, RG_NONE, RG_SLOT0, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(268): word_o = op_set(S_TABLE, RG_NONE, 8'd2);
+      PC_W'(269): word_o = op_set(S_TABLE_MAX, RG_NONE, 8'd15);
       // import table
-      PC_W'(269): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_SLOT1, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(270): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(271): word_o = op_jump(J_TABLE, PC_W'(269));
-      PC_W'(272): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(273): word_o = op_set(S_EXP_REG, RG_B5, 8'd0);
-      PC_W'(274): word_o = op_set(S_POS_IMM, RG_NONE, 8'd32);
+      PC_W'(270): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_SLOT1, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(271): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_TCOUNT, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(272): word_o = op_jump(J_TABLE, PC_W'(270));
+      PC_W'(273): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(274): word_o = op_set(S_EXP_REG, RG_B5, 8'd0);
+      PC_W'(275): word_o = op_set(S_POS_IMM, RG_NONE, 8'd32);
       // import public digit
-      PC_W'(275): word_o = op_digit(DG_FIXED, 8'd4, SZ_M);
+      PC_W'(276): word_o = op_digit(DG_FIXED, 8'd4, SZ_M);
       // import public square
-      PC_W'(276): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(277): word_o = op_jump(J_LOOP, PC_W'(276));
-      PC_W'(278): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(279): word_o = op_jump(J_POS_NZ, PC_W'(275));
-      PC_W'(280): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
-      PC_W'(281): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(282):
+      PC_W'(277): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(278): word_o = op_jump(J_LOOP, PC_W'(277));
+      PC_W'(279): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(280): word_o = op_jump(J_POS_NZ, PC_W'(276));
+      PC_W'(281): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
+      PC_W'(282): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(283):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd7, 2'd2, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(283): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(284): word_o = op_set(S_EXP_REG, RG_A7, 8'd0);
-      PC_W'(285): word_o = op_set(S_POS_HALF, RG_NONE, 8'd0);
+      PC_W'(284): word_o = op_alu(ALU_COPY, RG_SLOT0, RG_NONE, RG_ACC, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(285): word_o = op_set(S_EXP_REG, RG_A7, 8'd0);
+      PC_W'(286): word_o = op_set(S_POS_HALF, RG_NONE, 8'd0);
       // import inverse digit
-      PC_W'(286): word_o = op_digit(DG_FIXED, 8'd4, SZ_M);
+      PC_W'(287): word_o = op_digit(DG_FIXED, 8'd4, SZ_M);
       // import inverse square
-      PC_W'(287): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(288): word_o = op_jump(J_LOOP, PC_W'(287));
-      PC_W'(289): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
-      PC_W'(290): word_o = op_jump(J_POS_NZ, PC_W'(286));
-      PC_W'(291): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
-      PC_W'(292): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0);
-      PC_W'(293):
+      PC_W'(288): word_o = op_mmul(MMUL_SQR, RG_NONE, RG_ACC, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(289): word_o = op_jump(J_LOOP, PC_W'(288));
+      PC_W'(290): word_o = op_mmul(MMUL_MUL, RG_ACC, RG_TDIGIT, RG_TMP, SZ_M, 1'b0, 1'b1);
+      PC_W'(291): word_o = op_jump(J_POS_NZ, PC_W'(287));
+      PC_W'(292): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd0);
+      PC_W'(293): word_o = op_alu(ALU_COPY, RG_ACC, RG_NONE, RG_A6, SZ_M, 1'b0, 1'b0, 8'd0);
+      PC_W'(294):
       word_o = op_xfer(XFER_KEY_OUT, RG_A6, SZ_HS, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd8, 2'd2, 2'd2,
                        3'd0, 1'b0);
-      PC_W'(294): word_o = op_jump(J_NEXT_PASS, PC_W'(246));
-      PC_W'(295): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A5, SZ_SLOT, 1'b0, 1'b0, 8'd0);
-      PC_W'(296): word_o = op_const(RG_A5, SZ_ONE, C_HEADER);
-      PC_W'(297): word_o = op_alu(ALU_COPY, RG_B5, RG_NONE, RG_A5_W1, SZ_ONE, 1'b0, 1'b0, 8'd0);
-      PC_W'(298): word_o = op_const(RG_A5_W2, SZ_ONE, C_LENGTH);
-      PC_W'(299):
+      PC_W'(295): word_o = op_jump(J_NEXT_PASS, PC_W'(247));
+      PC_W'(296): word_o = op_alu(ALU_ZERO, RG_NONE, RG_NONE, RG_A5, SZ_SLOT, 1'b0, 1'b0, 8'd0);
+      PC_W'(297): word_o = op_const(RG_A5, SZ_ONE, C_HEADER);
+      PC_W'(298): word_o = op_alu(ALU_COPY, RG_B5, RG_NONE, RG_A5_W1, SZ_ONE, 1'b0, 1'b0, 8'd0);
+      PC_W'(299): word_o = op_const(RG_A5_W2, SZ_ONE, C_LENGTH);
+      PC_W'(300):
       word_o = op_xfer(XFER_KEY_OUT, RG_A5, SZ_SLOT, 1'b0, 1'b0, 8'd0, 2'd0, 1'b0, 4'd0, 2'd0, 2'd0,
                        3'd0, 1'b0);
-      PC_W'(300): word_o = op_end(E_OK);
+      PC_W'(301): word_o = op_end(E_OK);
       // unsupported
-      PC_W'(301): word_o = op_end(E_UNSUPPORTED);
+      PC_W'(302): word_o = op_end(E_UNSUPPORTED);
       // end bad field
-      PC_W'(302): word_o = op_end(E_BAD_FIELD);
+      PC_W'(303): word_o = op_end(E_BAD_FIELD);
       // end bad size
-      PC_W'(303): word_o = op_end(E_BAD_SIZE);
+      PC_W'(304): word_o = op_end(E_BAD_SIZE);
       // end range
-      PC_W'(304): word_o = op_end(E_OUT_OF_RANGE);
+      PC_W'(305): word_o = op_end(E_OUT_OF_RANGE);
       // end verify
-      PC_W'(305): word_o = op_end(E_VERIFY_FAIL);
+      PC_W'(306): word_o = op_end(E_VERIFY_FAIL);
       // end key invalid
-      PC_W'(306): word_o = op_end(E_KEY_INVALID);
+      PC_W'(307): word_o = op_end(E_KEY_INVALID);
       default: word_o = op_end(E_UNSUPPORTED);
     endcase
   end

@@ -48,8 +48,8 @@ def setr(what, imm=0, x='RG_NONE'):
 def digit(mode, width, reg_size):
     emit(f"op_digit({mode}, 8'd{width}, {reg_size})")
 
-def scan(mode='SC_ZEROS'):
-    emit(f"op_scan({mode})")
+def scan(reg, mode='SC_ZEROS'):
+    emit(f"op_scan({mode}, {reg})")
 
 def flag(which):
     emit(f"op_flag({which})")
@@ -106,8 +106,7 @@ end('E_OK')
 # A modulus of 2^(32m - 1) or less: R mod N = 2^(32m) mod N is built in Montgomery form over the
 # words the modulus fills, starting from its top bit.
 lab('MODEXP_SHORT')
-setr('S_EXP_REG', x='RG_B7')
-scan('SC_LENGTH')
+scan('RG_B7', 'SC_LENGTH')
 setr('S_WORDS', 2)
 alu('ALU_ZERO', d='RG_B6')
 const('RG_B6_TOP', 'SZ_ONE', 'C_TOP')
@@ -153,9 +152,11 @@ OWN_R2 = koff(h=5, hs=1, f=2)
 OWN_D = koff(h=2, hs=1)
 lab('SIGN')
 jump('J_NOT_HALF', 'END_BAD_FIELD')
-xfer('XFER_KEY_IN', 'RG_R1', 'SZ_M', off=N_OFF)
+# N goes to R2, which the R^2 field overwrites before use. R1 takes the r^-1 square at h words,
+# and the word above them is written back as padding when h is odd.
+xfer('XFER_KEY_IN', 'RG_R2', 'SZ_M', off=N_OFF)
 xfer('XFER_STAGE_IN', 'RG_A4', 'SZ_M')
-alu('ALU_CMP', 'RG_A4', 'RG_R1')
+alu('ALU_CMP', 'RG_A4', 'RG_R2')
 jump('J_NOT_LESS', 'END_RANGE')
 xfer('XFER_KEY_IN', size='SZ_HE', to_mod=1, off=OWN_P)
 mmul('MMUL_QINIT', size='SZ_H', swap=0)
@@ -261,9 +262,12 @@ end('E_OK')
 lab('ROUND')
 alu('ALU_CONST', d='RG_B7', const=1)
 alu('ALU_LSUB', 'RG_R1', 'RG_B7', 'RG_A7')
-setr('S_EXP_REG', x='RG_A7')
-scan()
-call('REDUCE_R')
+scan('RG_A7')
+# R mod N in line, so that a short candidate ends soon after the scan
+alu('ALU_ZERO', d='RG_B3')
+alu('ALU_LSUB', 'RG_B3', 'RG_R1', 'RG_R2')
+alu('ALU_CMP', 'RG_R2', 'RG_R1')
+jump('J_NOT_LESS', 'END_RANGE')
 alu('ALU_MODSUB', 'RG_B3', 'RG_R2', 'RG_A4')
 call('SQUARE_R')
 mmul('MMUL_MUL', 'RG_ACC', 'RG_A2', 'RG_TMP')
