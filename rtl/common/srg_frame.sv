@@ -25,13 +25,16 @@ module srg_frame (
   phase_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q <= LAST_PHASE);
 
+  // The edge on which reset is released may or may not advance the counter, so the step checks
+  // start one cycle later.
   phase_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_q != LAST_PHASE |=> phase_q == $past(
+      $past(rst_ni) && phase_q != LAST_PHASE |=> phase_q == $past(
       phase_q
   ) + 1'b1);
 
   phase_wraps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q == LAST_PHASE |=> phase_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni) && phase_q == LAST_PHASE |=> phase_q == '0);
 
 endmodule
