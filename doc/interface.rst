@@ -272,8 +272,8 @@ it unless the status is ``OK``.
        base^exponent mod modulus (``n`` bits). Requires ``PUBLIC``.
    * - 0x02
      - ``RSA_MR_ROUND``
-     - ``src0`` odd candidate ``w`` (``n`` bits, w > 3), ``src1`` witness ``a`` with
-       1 < a < w - 1. One Miller-Rabin round. No result buffer; the result code is 1 when the round
+     - ``src0`` odd candidate ``w`` of exactly ``n`` bits (a shorter one completes with
+       ``OUT_OF_RANGE``), ``src1`` witness ``a`` with 1 < a < w - 1. One Miller-Rabin round. No result buffer; the result code is 1 when the round
        passes. With ``PUBLIC`` the round may stop as soon as the outcome is known.
    * - 0x03
      - ``RSA_CRT_SIGN``
@@ -284,7 +284,9 @@ it unless the status is ``OK``.
      - ``RSA_IMPORT``
      - ``key_slot`` first slot of the record to write, ``src0`` the key blob: p, q, dp, dq, qinv
        (``n/2`` bits each), d, N (``n`` bits each), e (one word), back to back. The record is
-       prepared on a core (`RSA key record`_).
+       prepared on a core (`RSA key record`_). The blob must fit the partition's staging region
+       of 192 words, so this release imports keys of up to 2,048 bits and answers ``BAD_SIZE``
+       above.
    * - 0x05
      - ``RSA_KEYGEN``
      - not in this release: completes with ``UNSUPPORTED``
@@ -364,7 +366,7 @@ Status codes
    * - 0x09
      - ``OUT_OF_RANGE``
      - no
-     - the message is at or above N
+     - the message is at or above N, or a Miller-Rabin candidate is shorter than ``n`` bits
    * - 0x0A
      - ``ENTROPY``
      - no
@@ -386,9 +388,16 @@ Status codes
      - no
      - reserved for ECC output point checks
 
-A descriptor whose opcode is unknown is checked for nothing else. Otherwise the checks run in the
+The ``PUBLIC`` flag is ignored by operations that do not use it, and so are address fields an
+operation does not use and the ``size_bits`` of ``KEY_ZEROIZE``. A nonzero ``exp_bits`` outside
+``RSA_MODEXP`` gives ``BAD_SIZE`` and a nonzero ``curve`` on an RSA opcode gives ``BAD_FIELD``. The
+key-slot check comes before any check that depends on the record, so a partition never learns the
+size or type of a record it does not own. A descriptor whose opcode is
+unknown is checked for nothing else. When the descriptor itself cannot be read (window or read
+error), its record carries tag 0 and opcode 0, because neither field can be trusted. Otherwise the checks run in the
 order of the table and the first failing one gives the status. A job that fails a descriptor check
-(codes 0x02 to 0x06) is accepted, uses no core, and is charged zero.
+(codes 0x02 to 0x06), or whose descriptor or operand read fails, is accepted, uses no core, and
+is charged zero.
 
 Rings
 -----
@@ -411,7 +420,11 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
   is written only after every result write of its job has its write response.
 - The block fetches a descriptor only when the partition has fewer jobs in flight than its quota,
   the staging region has room for the job's operands, and the completion ring has room for a record
-  for every job in flight plus this one. A completion therefore never waits for ring space.
+  for every job in flight plus this one (records in the ring + jobs in flight + 2 <= ring size). A
+  completion therefore never waits for ring space.
+- The descriptor read of a partition whose ring has just become non-empty is issued two cycles after
+  the ``SQ_TAIL`` write when no other partition is waiting, and each partition ahead of it in round
+  robin adds at most two cycles plus any ``ARREADY`` stall.
 - A partition's jobs in flight are those fetched and not yet completed, plus the records waiting in
   its completion overflow FIFO (`Errors`_).
 
@@ -512,7 +525,10 @@ Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` t
    non-negative deficit.
 
 When no backlogged partition has a non-negative deficit, every partition, idle or not, gets its
-quantum added in one step, and the deficit is capped at one quantum. An idle partition therefore
+quantum added in one step, and the deficit is capped at one quantum. The pick is made on frame
+phase 4 and a quantum step on phases 2 to 4, so a debt of several quanta is repaid at up to three
+steps a frame. A partition counts as newly backlogged when a job reaches its empty queue, even while
+an earlier job of it still runs. The round-robin pointer moves only on round-robin dispatches. An idle partition therefore
 banks no credit, while a debt left by its last job is repaid at its weighted rate. A partition whose
 alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other partitions are not
 affected.
@@ -526,7 +542,8 @@ prime never run at the same time, because each updates the prime's blinding pair
 Charging
 ~~~~~~~~
 
-Each job is charged at dispatch with its cost. The cost of a private operation (``RSA_CRT_SIGN``
+Each job is charged at dispatch with its cost. An RSA-CRT job is charged the cost of both halves
+when its first half is dispatched. The cost of a private operation (``RSA_CRT_SIGN``
 halves, ``RSA_IMPORT``) is exact. Public operations (``RSA_MODEXP``, ``RSA_MR_ROUND``) are charged an
 upper bound, and the unused part is refunded when they complete. A job that ends early (message out
 of range, partition reset) is refunded likewise. The ``charged`` field of the completion record is
@@ -569,10 +586,13 @@ partitions keep fetching, computing and completing throughout.
 - Writing 1 to ``RESUME`` while paused clears the pause; fetching restarts at ``SQ_HEAD``. Writing
   ``RESUME`` while not paused has no effect. Doorbells written while paused are kept.
 - When a completion record write fails (error response or window), the record goes to the
-  partition's completion overflow FIFO, the ring pauses, and every later record of the partition
+  partition's completion overflow FIFO, ``CQ_TAIL`` does not advance, the ring pauses with
+  ``WRITE_ERROR``, and every later record of the partition
   also goes to the FIFO until the host has emptied it and resumed. The FIFO is eight entries deep.
   Its records count as jobs in flight until they are read, so it never overflows and every
-  accepted descriptor yields exactly one record.
+  accepted descriptor yields exactly one record. A record sent to the FIFO pauses the ring again.
+  Records return to the ring only when the ring is not paused, the FIFO is empty and no record is
+  still on the bus.
 - A read error response on one beat of a multi-beat read fails the job once. Beats of a failed
   read are discarded.
 
@@ -603,8 +623,9 @@ Requests that meet
    * - ``KEY_ZEROIZE`` of a record in use
      - new jobs on it fail with ``KEY_SLOT``; the zeroization waits for the running ones
    * - partition reset while a burst of the partition is in flight
-     - the burst completes on the bus; read data is discarded, remaining write beats go out with
-       ``WSTRB`` zero; no completion record is written for the partition's jobs
+     - the burst completes on the bus; read data is discarded; a write beat already presented
+       keeps its strobes, as AXI requires, and the remaining beats go out with ``WSTRB`` zero; no
+       completion record is written for the partition's jobs
    * - partition reset while its CRT halves run on two cores
      - both halves stop at their next product boundary, both cores scrub, the hand-over entry is
        freed, and no completion is written
@@ -795,9 +816,9 @@ phase of every transfer, so each transfer takes two cycles.
    * - 0x800 + 4s
      - ``KEY_OWNER[s]``
      - RW
-     - 2:0 owner, 7 assigned, 8 record valid (RO), 31 busy (RO). Only one owner change can
-       be in progress: an owner write while one is busy, or an owner beyond ``num_partitions``,
-       answers PSLVERR
+     - 2:0 owner, 7 assigned, 8 a valid record starts at this slot (RO), 31 busy (RO). Only
+       one owner change can be in progress: an owner write while one is busy, or an owner
+       beyond ``num_partitions``, answers PSLVERR
 
 Partition page
 ~~~~~~~~~~~~~~
@@ -817,7 +838,7 @@ whose partition is in reset, completes with SLVERR and no effect.
    * - 0x000
      - ``SQ_BASE_LO``
      - RW
-     - submission ring base bits 31:0 (bits 5:0 ignored)
+     - submission ring base bits 31:0 (bits 5:0 ignored, read as zero)
    * - 0x004
      - ``SQ_BASE_HI``
      - RW
@@ -825,7 +846,7 @@ whose partition is in reset, completes with SLVERR and no effect.
    * - 0x008
      - ``SQ_SIZE``
      - RW
-     - 3:0 log2 of the entries, 1 to 12
+     - 3:0 log2 of the entries, 1 to 12, reset value 1
    * - 0x00C
      - ``SQ_TAIL``
      - RW
@@ -837,7 +858,7 @@ whose partition is in reset, completes with SLVERR and no effect.
    * - 0x018
      - ``CQ_BASE_LO``
      - RW
-     - completion ring base bits 31:0 (bits 3:0 ignored)
+     - completion ring base bits 31:0 (bits 3:0 ignored, read as zero)
    * - 0x01C
      - ``CQ_BASE_HI``
      - RW
@@ -845,7 +866,7 @@ whose partition is in reset, completes with SLVERR and no effect.
    * - 0x020
      - ``CQ_SIZE``
      - RW
-     - 3:0 log2 of the entries, 1 to 12
+     - 3:0 log2 of the entries, 1 to 12, reset value 1
    * - 0x024
      - ``CQ_HEAD``
      - RW

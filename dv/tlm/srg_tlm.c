@@ -1,0 +1,779 @@
+#include "srg_tlm.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../model/srg_model.h"
+
+#define MAX_PARTS 8
+#define NUM_WINDOWS 4
+#define NUM_SLOTS 512
+#define MAX_JOBS 4096
+#define MAX_ERRORS 32
+#define MAX_HOST_WORDS 64
+#define LIMBS SRG_MODEL_MAX_WORDS
+
+/* OPCODES */
+enum {
+  OP_RSA_MODEXP = 0x01,
+  OP_RSA_MR_ROUND = 0x02,
+  OP_RSA_CRT_SIGN = 0x03,
+  OP_RSA_IMPORT = 0x04,
+  OP_RSA_KEYGEN = 0x05,
+  OP_ECDSA_SIGN = 0x10,
+  OP_ECDSA_VERIFY = 0x11,
+  OP_ECDH = 0x12,
+  OP_X25519 = 0x13,
+  OP_ECC_KEYGEN = 0x14,
+  OP_ECC_IMPORT = 0x15,
+  OP_KEY_ZEROIZE = 0x20
+};
+
+#define FLAG_PUBLIC 0x1u
+#define ADDR_MASK 0xFFFFFFFFFFull
+
+typedef struct {
+  uint64_t base;
+  uint64_t limit;
+  int read;
+  int write;
+} window_t;
+
+typedef struct {
+  uint64_t first;
+  uint64_t last;
+  int is_write;
+} error_range_t;
+
+typedef struct {
+  int valid;
+  int part;
+  int bits;
+  int length;
+  uint32_t e;
+  uint32_t p[LIMBS], q[LIMBS], dp[LIMBS], dq[LIMBS], qinv[LIMBS];
+  uint32_t modulus[LIMBS];
+} rsa_record_t;
+
+typedef struct {
+  int used;
+  int done;
+  int part;
+  uint32_t tag;
+  int opcode;
+  int status;
+  int result;
+  int bits;
+  uint64_t charge_low;
+  uint64_t charge_high;
+  int private_class;  /* 1 when the charge must equal every other job of its op and size */
+  uint64_t dst;
+  int dst_words;
+  uint64_t words[MAX_HOST_WORDS];
+} job_t;
+
+typedef struct {
+  int paused;
+  int code;
+  int cq_failed;
+} ring_t;
+
+/* STATE */
+static int num_parts = 8;
+static int num_cores = 4;
+static int num_pe = 8;
+static int max_bits = 4096;
+
+static window_t windows[MAX_PARTS][NUM_WINDOWS];
+static error_range_t errors[MAX_ERRORS];
+static int num_errors;
+static int slot_owner[NUM_SLOTS];
+static int slot_assigned[NUM_SLOTS];
+static rsa_record_t *records[NUM_SLOTS];
+static int entropy_fail;
+static ring_t rings[MAX_PARTS];
+static job_t jobs[MAX_JOBS];
+static int completed_count[MAX_PARTS];
+static char message[512];
+
+/* private charges seen so far, by opcode and size / 64 */
+static uint64_t private_charge[4][65];
+
+/* HOST MEMORY MIRROR */
+typedef struct {
+  uint64_t key;
+  uint64_t value;
+  int used;
+} mem_entry_t;
+
+static mem_entry_t *mem_table;
+static size_t mem_capacity;
+static size_t mem_count;
+
+static size_t mem_hash(uint64_t key) {
+  key ^= key >> 33;
+  key *= 0xff51afd7ed558ccdull;
+  key ^= key >> 33;
+  return (size_t)key;
+}
+
+static void mem_put(uint64_t key, uint64_t value);
+
+static void mem_grow(void) {
+  mem_entry_t *old = mem_table;
+  size_t old_capacity = mem_capacity;
+  mem_capacity = old_capacity ? 2 * old_capacity : (1u << 16);
+  mem_table = (mem_entry_t *)calloc(mem_capacity, sizeof(mem_entry_t));
+  mem_count = 0;
+  for (size_t i = 0; i < old_capacity; i++) {
+    if (old[i].used) mem_put(old[i].key, old[i].value);
+  }
+  free(old);
+}
+
+static void mem_put(uint64_t key, uint64_t value) {
+  if (2 * (mem_count + 1) > mem_capacity) mem_grow();
+  size_t i = mem_hash(key) & (mem_capacity - 1);
+  while (mem_table[i].used && mem_table[i].key != key) i = (i + 1) & (mem_capacity - 1);
+  if (!mem_table[i].used) mem_count++;
+  mem_table[i].used = 1;
+  mem_table[i].key = key;
+  mem_table[i].value = value;
+}
+
+static uint64_t mem_get(uint64_t key) {
+  if (!mem_capacity) return 0;
+  size_t i = mem_hash(key) & (mem_capacity - 1);
+  while (mem_table[i].used) {
+    if (mem_table[i].key == key) return mem_table[i].value;
+    i = (i + 1) & (mem_capacity - 1);
+  }
+  return 0;
+}
+
+void tlm_mem_write(uint64_t addr, uint64_t data) { mem_put(addr >> 3, data); }
+
+uint64_t tlm_mem_read(uint64_t addr) { return mem_get(addr >> 3); }
+
+static void read_limbs(uint32_t *limbs, uint64_t addr, int host_words) {
+  memset(limbs, 0, sizeof(uint32_t) * LIMBS);
+  for (int i = 0; i < host_words && 2 * i + 1 < LIMBS; i++) {
+    uint64_t word = mem_get((addr >> 3) + (uint64_t)i);
+    limbs[2 * i] = (uint32_t)word;
+    limbs[2 * i + 1] = (uint32_t)(word >> 32);
+  }
+}
+
+/* SETUP */
+void tlm_init(int partitions, int cores, int pe, int bits) {
+  num_parts = partitions;
+  num_cores = cores;
+  num_pe = pe;
+  max_bits = bits;
+  memset(windows, 0, sizeof(windows));
+  for (int p = 0; p < MAX_PARTS; p++) {
+    for (int w = 0; w < NUM_WINDOWS; w++) {
+      windows[p][w].base = 1;
+      windows[p][w].limit = 0;
+    }
+  }
+  num_errors = 0;
+  memset(slot_owner, 0, sizeof(slot_owner));
+  memset(slot_assigned, 0, sizeof(slot_assigned));
+  for (int s = 0; s < NUM_SLOTS; s++) {
+    free(records[s]);
+    records[s] = NULL;
+  }
+  entropy_fail = 0;
+  memset(rings, 0, sizeof(rings));
+  memset(jobs, 0, sizeof(jobs));
+  memset(completed_count, 0, sizeof(completed_count));
+  memset(private_charge, 0, sizeof(private_charge));
+  message[0] = 0;
+}
+
+void tlm_set_window(int part, int window, uint64_t base, uint64_t limit, int read, int write) {
+  windows[part][window].base = base & ADDR_MASK;
+  windows[part][window].limit = limit & ADDR_MASK;
+  windows[part][window].read = read;
+  windows[part][window].write = write;
+}
+
+void tlm_add_error(uint64_t first, uint64_t last, int is_write) {
+  if (num_errors == MAX_ERRORS) return;
+  errors[num_errors].first = first;
+  errors[num_errors].last = last;
+  errors[num_errors].is_write = is_write;
+  num_errors++;
+}
+
+void tlm_clear_errors(void) { num_errors = 0; }
+
+/* An owner change of an assigned slot invalidates every record touching it. */
+void tlm_set_owner(int slot, int owner, int assigned) {
+  int changed = slot_assigned[slot] && (!assigned || slot_owner[slot] != owner);
+  if (changed) {
+    for (int s = 0; s < NUM_SLOTS; s++) {
+      rsa_record_t *record = records[s];
+      if (record && record->valid && slot >= s && slot < s + record->length) record->valid = 0;
+    }
+  }
+  slot_owner[slot] = owner;
+  slot_assigned[slot] = assigned;
+}
+
+void tlm_set_entropy_fail(int fail) { entropy_fail = fail; }
+
+int tlm_record_valid(int slot) { return records[slot] && records[slot]->valid; }
+
+/* COSTS */
+static int ceil_div(int a, int b) { return (a + b - 1) / b; }
+
+static int max_int(int a, int b) { return a > b ? a : b; }
+
+int tlm_product_cycles(int m) {
+  int passes = ceil_div(m, num_pe);
+  if (passes == 1) return 4 * m + 9;
+  int first = m - (passes - 1) * num_pe;
+  return max_int(m + 1, 3 * first + 3) + (passes - 2) * max_int(m + 1, 3 * num_pe + 3) +
+         3 * num_pe + m + 9;
+}
+
+int tlm_scrub_cycles(void) { return 8 * (max_bits / 32) + 1; }
+
+/* Per-product allowance for the ALU and transfer steps around each product. */
+static uint64_t loose_product(int m) { return (uint64_t)tlm_product_cycles(m) + 2 * m + 40; }
+
+static uint64_t transfer_allowance(int bits) { return (uint64_t)(5 * (bits / 64) + 20) * 8; }
+
+/* WINDOWS AND ERRORS */
+static int range_allowed(int part, uint64_t addr, int host_words, int is_write) {
+  if (host_words == 0) return 1;
+  uint64_t last = addr + 8ull * (uint64_t)host_words - 1;
+  for (int w = 0; w < NUM_WINDOWS; w++) {
+    window_t *win = &windows[part][w];
+    if (win->base > win->limit) continue;
+    if (is_write ? !win->write : !win->read) continue;
+    if (addr >= win->base && last <= win->limit) return 1;
+  }
+  return 0;
+}
+
+static int range_errs(uint64_t addr, int host_words, int is_write) {
+  if (host_words == 0) return 0;
+  uint64_t last = addr + 8ull * (uint64_t)host_words - 1;
+  for (int i = 0; i < num_errors; i++) {
+    if (errors[i].is_write != is_write) continue;
+    if (addr <= errors[i].last && last >= errors[i].first) return 1;
+  }
+  return 0;
+}
+
+/* JOB TABLE */
+static job_t *find_job(int part, uint32_t tag, int pending_only) {
+  for (int i = 0; i < MAX_JOBS; i++) {
+    job_t *job = &jobs[i];
+    if (job->used && job->part == part && job->tag == tag && !(pending_only && job->done))
+      return job;
+  }
+  return NULL;
+}
+
+static job_t *new_job(void) {
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (!jobs[i].used) return &jobs[i];
+  }
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (jobs[i].done) return &jobs[i];
+  }
+  return NULL;
+}
+
+static int opcode_known(int opcode) {
+  switch (opcode) {
+    case OP_RSA_MODEXP:
+    case OP_RSA_MR_ROUND:
+    case OP_RSA_CRT_SIGN:
+    case OP_RSA_IMPORT:
+    case OP_RSA_KEYGEN:
+    case OP_ECDSA_SIGN:
+    case OP_ECDSA_VERIFY:
+    case OP_ECDH:
+    case OP_X25519:
+    case OP_ECC_KEYGEN:
+    case OP_ECC_IMPORT:
+    case OP_KEY_ZEROIZE:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static int opcode_supported(int opcode) {
+  return opcode == OP_RSA_MODEXP || opcode == OP_RSA_MR_ROUND || opcode == OP_RSA_CRT_SIGN ||
+         opcode == OP_RSA_IMPORT || opcode == OP_KEY_ZEROIZE;
+}
+
+static int record_slots(int bits) {
+  int half = ceil_div(bits, 1024);
+  int full = ceil_div(bits, 512);
+  return 1 + 11 * half + 2 * full;
+}
+
+static int import_blob_words(int bits) { return 5 * (bits / 128) + 2 * (bits / 64) + 1; }
+
+/* slots first .. first + length - 1 all assigned to part */
+static int slots_owned(int part, int first, int length) {
+  if (first + length > NUM_SLOTS) return 0;
+  for (int s = first; s < first + length; s++) {
+    if (!slot_assigned[s] || slot_owner[s] != part) return 0;
+  }
+  return 1;
+}
+
+typedef struct {
+  int opcode;
+  int flags;
+  int curve;
+  int bits;
+  int slot;
+  uint32_t tag;
+  int exp_bits;
+  uint64_t src[3];
+  uint64_t dst[2];
+  int reserved;
+} desc_t;
+
+static void parse_desc(desc_t *desc, uint64_t addr) {
+  uint64_t word[8];
+  for (int i = 0; i < 8; i++) word[i] = mem_get((addr >> 3) + (uint64_t)i);
+  desc->opcode = (int)(word[0] & 0xFF);
+  desc->flags = (int)((word[0] >> 8) & 0xFF);
+  desc->curve = (int)((word[0] >> 16) & 0xFF);
+  desc->bits = (int)((word[0] >> 32) & 0xFFFF);
+  desc->slot = (int)((word[0] >> 48) & 0x1FF);
+  desc->tag = (uint32_t)word[1];
+  desc->exp_bits = (int)((word[1] >> 32) & 0xFFFF);
+  for (int i = 0; i < 3; i++) desc->src[i] = word[2 + i] & ADDR_MASK;
+  for (int i = 0; i < 2; i++) desc->dst[i] = word[5 + i] & ADDR_MASK;
+  desc->reserved = (word[0] & 0xFE000000FF00FE00ull) != 0 || (word[1] >> 48) != 0 ||
+                   word[7] != 0;
+  for (int i = 2; i < 7; i++) desc->reserved |= (word[i] >> 40) != 0;
+}
+
+/* host words read and written by a job, per operand */
+static void operand_words(const desc_t *desc, int src_words[3], int dst_words[2]) {
+  int n = desc->bits / 64;
+  memset(src_words, 0, 3 * sizeof(int));
+  memset(dst_words, 0, 2 * sizeof(int));
+  switch (desc->opcode) {
+    case OP_RSA_MODEXP:
+      src_words[0] = n;
+      src_words[1] = ceil_div(desc->exp_bits, 64);
+      src_words[2] = n;
+      dst_words[0] = n;
+      break;
+    case OP_RSA_MR_ROUND:
+      src_words[0] = n;
+      src_words[1] = n;
+      break;
+    case OP_RSA_CRT_SIGN:
+      src_words[0] = n;
+      dst_words[0] = n;
+      break;
+    case OP_RSA_IMPORT:
+      src_words[0] = import_blob_words(desc->bits);
+      break;
+    default:
+      break;
+  }
+}
+
+static int rsa_size_ok(int bits) { return bits % 64 == 0 && bits >= 512 && bits <= max_bits; }
+
+/* Descriptor checks, in the order of the status table. */
+static int validate(int part, const desc_t *desc) {
+  if (!opcode_known(desc->opcode)) return TLM_BAD_OPCODE;
+  if (!opcode_supported(desc->opcode)) return TLM_UNSUPPORTED;
+
+  int src_words[3];
+  int dst_words[2];
+  operand_words(desc, src_words, dst_words);
+
+  /* fields */
+  int bad_field = desc->reserved || desc->curve != 0;
+  for (int i = 0; i < 3; i++) bad_field |= (desc->src[i] & 7) != 0;
+  for (int i = 0; i < 2; i++) bad_field |= (desc->dst[i] & 7) != 0;
+  if (desc->opcode == OP_RSA_MODEXP && !(desc->flags & FLAG_PUBLIC)) bad_field = 1;
+  if (bad_field) return TLM_BAD_FIELD;
+
+  /* sizes */
+  if (desc->opcode != OP_KEY_ZEROIZE && !rsa_size_ok(desc->bits)) return TLM_BAD_SIZE;
+  if (desc->opcode == OP_RSA_MODEXP && (desc->exp_bits < 2 || desc->exp_bits > desc->bits))
+    return TLM_BAD_SIZE;
+  if (desc->opcode != OP_RSA_MODEXP && desc->exp_bits != 0) return TLM_BAD_SIZE;
+  if (desc->opcode == OP_RSA_CRT_SIGN) {
+    rsa_record_t *record = records[desc->slot];
+    if (record && record->valid && slots_owned(part, desc->slot, record->length) &&
+        record->bits != desc->bits)
+      return TLM_BAD_SIZE;
+  }
+
+  /* key slots */
+  if (desc->opcode == OP_RSA_CRT_SIGN || desc->opcode == OP_KEY_ZEROIZE) {
+    rsa_record_t *record = records[desc->slot];
+    if (!record || !record->valid || !slots_owned(part, desc->slot, record->length))
+      return TLM_KEY_SLOT;
+  }
+  if (desc->opcode == OP_RSA_IMPORT && !slots_owned(part, desc->slot, record_slots(desc->bits)))
+    return TLM_KEY_SLOT;
+
+  /* windows */
+  for (int i = 0; i < 3; i++) {
+    if (!range_allowed(part, desc->src[i], src_words[i], 0)) return TLM_WINDOW;
+  }
+  for (int i = 0; i < 2; i++) {
+    if (!range_allowed(part, desc->dst[i], dst_words[i], 1)) return TLM_WINDOW;
+  }
+
+  /* operand reads */
+  for (int i = 0; i < 3; i++) {
+    if (range_errs(desc->src[i], src_words[i], 0)) return TLM_READ_ERROR;
+  }
+  return TLM_OK;
+}
+
+/* OPERATIONS */
+static void store_result(job_t *job, const uint32_t *limbs, int host_words) {
+  job->dst_words = host_words;
+  srg_limbs_to_words64(job->words, limbs, host_words);
+}
+
+static void run_modexp(job_t *job, const desc_t *desc) {
+  int m = desc->bits / 32;
+  uint32_t base[LIMBS], exponent[SRG_MODEL_EXP_WORDS], modulus[LIMBS], result[LIMBS];
+  memset(exponent, 0, sizeof(exponent));
+  read_limbs(base, desc->src[0], m / 2);
+  read_limbs(exponent, desc->src[1], ceil_div(desc->exp_bits, 64));
+  read_limbs(modulus, desc->src[2], m / 2);
+  srg_exp_count_t count;
+  memset(&count, 0, sizeof(count));
+  memset(result, 0, sizeof(result));
+  if (srg_bn_bits(modulus, m) <= 1) {
+    /* modulus 1: every value is zero */
+  } else {
+    srg_modexp_public(result, base, exponent, desc->exp_bits, modulus, m, 0, &count);
+  }
+  store_result(job, result, m / 2);
+
+  int squarings = max_int(srg_bn_bits(exponent, m) - 8, 0);
+  job->charge_low = (uint64_t)squarings * tlm_product_cycles(m) + tlm_scrub_cycles();
+  job->charge_high = (uint64_t)(2 * desc->exp_bits + 300) * loose_product(m) +
+                     transfer_allowance(desc->bits) + tlm_scrub_cycles();
+}
+
+static void run_mr_round(job_t *job, const desc_t *desc) {
+  int m = desc->bits / 32;
+  uint32_t candidate[LIMBS], witness[LIMBS];
+  read_limbs(candidate, desc->src[0], m / 2);
+  read_limbs(witness, desc->src[1], m / 2);
+  int squarings = 0;
+  int prime = srg_mr_round(candidate, m, witness, (desc->flags & FLAG_PUBLIC) != 0, &squarings);
+  job->result = prime == 1;
+  job->dst_words = 0;
+
+  /* w - 1 = 2^s d, so a^d takes at least bits(d) - 8 squarings */
+  int trailing = 1;
+  while (trailing < 32 * m && !((candidate[trailing / 32] >> (trailing % 32)) & 1)) trailing++;
+  int d_bits = srg_bn_bits(candidate, m) - trailing;
+  job->charge_low = (uint64_t)(max_int(d_bits - 8, 0) + squarings) * tlm_product_cycles(m) +
+                    tlm_scrub_cycles();
+  job->charge_high =
+      (uint64_t)(3 * desc->bits + 300) * loose_product(m) + transfer_allowance(desc->bits) +
+      tlm_scrub_cycles();
+  job->private_class = !(desc->flags & FLAG_PUBLIC);
+}
+
+/* Both halves run the fixed window over a blinded exponent of n/2 + 64 bits. */
+static void crt_bounds(job_t *job, int bits) {
+  int half = bits / 64;
+  int windows_per_half = ceil_div(bits / 2 + 64, 4);
+  uint64_t half_low = (uint64_t)(14 + 5 * windows_per_half) * tlm_product_cycles(half);
+  uint64_t half_high = (uint64_t)(14 + 5 * windows_per_half + 200) * loose_product(half) +
+                       transfer_allowance(bits) + 4000;
+  job->charge_low = 2 * (half_low + tlm_scrub_cycles());
+  job->charge_high = 2 * (half_high + tlm_scrub_cycles()) + 80 * loose_product(bits / 32);
+}
+
+static void run_crt_sign(job_t *job, const desc_t *desc) {
+  rsa_record_t *record = records[desc->slot];
+  int m = desc->bits / 32;
+  uint32_t msg[LIMBS], signature[LIMBS];
+  read_limbs(msg, desc->src[0], m / 2);
+  crt_bounds(job, desc->bits);
+  if (srg_bn_cmp(msg, record->modulus, m) >= 0) {
+    job->status = TLM_OUT_OF_RANGE;
+    job->charge_low = tlm_scrub_cycles();
+    job->dst_words = 0;
+    return;
+  }
+  memset(signature, 0, sizeof(signature));
+  srg_rsa_crt_sign(signature, msg, record->p, record->q, record->dp, record->dq, record->qinv,
+                   m / 2, 0, 0);
+  store_result(job, signature, m / 2);
+  job->private_class = 1;
+}
+
+static int exact_bits(const uint32_t *value, int limbs, int bits) {
+  return srg_bn_bits(value, limbs) == bits;
+}
+
+static void run_import(job_t *job, const desc_t *desc, int part) {
+  int n = desc->bits;
+  int half_words = n / 128;
+  int full_words = n / 64;
+  int half_limbs = n / 64;
+  int m = n / 32;
+  uint64_t addr = desc->src[0];
+  rsa_record_t record;
+  memset(&record, 0, sizeof(record));
+  uint32_t d[LIMBS];
+  read_limbs(record.p, addr, half_words);
+  addr += 8ull * half_words;
+  read_limbs(record.q, addr, half_words);
+  addr += 8ull * half_words;
+  read_limbs(record.dp, addr, half_words);
+  addr += 8ull * half_words;
+  read_limbs(record.dq, addr, half_words);
+  addr += 8ull * half_words;
+  read_limbs(record.qinv, addr, half_words);
+  addr += 8ull * half_words;
+  read_limbs(d, addr, full_words);
+  addr += 8ull * full_words;
+  read_limbs(record.modulus, addr, full_words);
+  addr += 8ull * full_words;
+  uint64_t e = mem_get(addr >> 3);
+
+  job->dst_words = 0;
+  job->charge_low = 2ull * (uint64_t)max_int(n / 2 - 8, 0) * tlm_product_cycles(half_limbs) +
+                    tlm_scrub_cycles();
+  job->charge_high = (uint64_t)(8 * n + 2000) * loose_product(m) + transfer_allowance(n) * 4 +
+                     tlm_scrub_cycles();
+
+  uint32_t product[2 * LIMBS];
+  srg_bn_mul(product, record.p, half_limbs, record.q, half_limbs);
+  int valid = exact_bits(record.p, half_limbs, n / 2) && exact_bits(record.q, half_limbs, n / 2) &&
+              exact_bits(record.modulus, m, n) && srg_bn_cmp(product, record.modulus, m) == 0 &&
+              (e & 1) && e >= 3 && e < (1ull << 32);
+
+  /* the slots are overwritten either way, so an old record there is gone */
+  int length = record_slots(n);
+  for (int s = 0; s < NUM_SLOTS; s++) {
+    rsa_record_t *old = records[s];
+    if (old && old->valid && s < desc->slot + length && desc->slot < s + old->length)
+      old->valid = 0;
+  }
+  if (!valid) {
+    job->status = TLM_KEY_INVALID;
+    job->charge_low = tlm_scrub_cycles();
+    return;
+  }
+  job->private_class = 1;
+  record.valid = 1;
+  record.part = part;
+  record.bits = n;
+  record.length = length;
+  record.e = (uint32_t)e;
+  if (!records[desc->slot]) records[desc->slot] = (rsa_record_t *)malloc(sizeof(rsa_record_t));
+  *records[desc->slot] = record;
+}
+
+static void run_zeroize(job_t *job, const desc_t *desc) {
+  records[desc->slot]->valid = 0;
+  job->dst_words = 0;
+}
+
+static int needs_entropy(int opcode) {
+  return opcode == OP_RSA_CRT_SIGN || opcode == OP_RSA_IMPORT;
+}
+
+int tlm_submit(int part, uint64_t desc_addr) {
+  desc_t desc;
+  parse_desc(&desc, desc_addr);
+  job_t *job = new_job();
+  if (!job) return -1;
+  memset(job, 0, sizeof(*job));
+  job->used = 1;
+  job->part = part;
+  job->tag = desc.tag;
+  job->opcode = desc.opcode;
+  job->bits = desc.bits;
+  job->dst = desc.dst[0];
+  job->status = validate(part, &desc);
+  if (job->status != TLM_OK) return job->status;
+
+  if (needs_entropy(desc.opcode) && entropy_fail) {
+    job->status = TLM_ENTROPY;
+    return job->status;
+  }
+
+  switch (desc.opcode) {
+    case OP_RSA_MODEXP:
+      run_modexp(job, &desc);
+      break;
+    case OP_RSA_MR_ROUND:
+      run_mr_round(job, &desc);
+      break;
+    case OP_RSA_CRT_SIGN:
+      run_crt_sign(job, &desc);
+      break;
+    case OP_RSA_IMPORT:
+      run_import(job, &desc, part);
+      break;
+    case OP_KEY_ZEROIZE:
+      run_zeroize(job, &desc);
+      break;
+    default:
+      break;
+  }
+
+  /* result writes */
+  if (job->status == TLM_OK && range_errs(job->dst, job->dst_words, 1)) {
+    job->status = TLM_WRITE_ERROR;
+    job->private_class = 0;
+  }
+  return job->status;
+}
+
+/* COMPLETIONS */
+static int status_pauses(int status) {
+  return status >= TLM_BAD_OPCODE && status <= TLM_WRITE_ERROR;
+}
+
+static void pause_ring(int part, int code) {
+  if (rings[part].paused) return;
+  rings[part].paused = 1;
+  rings[part].code = code;
+}
+
+const char *tlm_message(void) { return message; }
+
+int tlm_complete(int part, uint64_t word0, uint64_t word1) {
+  uint32_t tag = (uint32_t)word0;
+  int status = (int)((word0 >> 32) & 0xFF);
+  int opcode = (int)((word0 >> 40) & 0xFF);
+  int result = (int)((word0 >> 48) & 0xFF);
+  uint64_t charged = word1 & 0xFFFFFFFFFFFFull;
+  message[0] = 0;
+
+  job_t *job = find_job(part, tag, 1);
+  if (!job) {
+    snprintf(message, sizeof(message),
+             "partition %d: record for tag 0x%08x (status 0x%02x) matches no job in flight", part,
+             tag, status);
+    return 1;
+  }
+  job->done = 1;
+  completed_count[part]++;
+  if (status_pauses(job->status)) pause_ring(part, job->status);
+  if (rings[part].cq_failed) pause_ring(part, TLM_WRITE_ERROR);
+
+  if (status != job->status || opcode != job->opcode || result != job->result) {
+    snprintf(message, sizeof(message),
+             "partition %d tag 0x%08x: expected status 0x%02x opcode 0x%02x result %d, seen status "
+             "0x%02x opcode 0x%02x result %d",
+             part, tag, job->status, job->opcode, job->result, status, opcode, result);
+    return 1;
+  }
+  if ((word0 >> 56) != 0 || (word1 >> 48) != 0) {
+    snprintf(message, sizeof(message), "partition %d tag 0x%08x: reserved record bits set", part,
+             tag);
+    return 1;
+  }
+
+  /* charge */
+  if (job->charge_high == 0) {
+    if (charged != 0) {
+      snprintf(message, sizeof(message),
+               "partition %d tag 0x%08x: charged %llu for a job that uses no core", part, tag,
+               (unsigned long long)charged);
+      return 1;
+    }
+    return 0;
+  }
+  if (charged < job->charge_low || charged > job->charge_high) {
+    snprintf(message, sizeof(message),
+             "partition %d tag 0x%08x: charged %llu outside %llu to %llu", part, tag,
+             (unsigned long long)charged, (unsigned long long)job->charge_low,
+             (unsigned long long)job->charge_high);
+    return 1;
+  }
+  if (job->private_class && job->status == TLM_OK && job->opcode <= OP_RSA_IMPORT) {
+    uint64_t *seen = &private_charge[job->opcode - 1][job->bits / 64];
+    if (*seen == 0) {
+      *seen = charged;
+    } else if (*seen != charged) {
+      snprintf(message, sizeof(message),
+               "partition %d tag 0x%08x: private opcode 0x%02x at %d bits charged %llu, earlier "
+               "%llu",
+               part, tag, job->opcode, job->bits, (unsigned long long)charged,
+               (unsigned long long)*seen);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+int tlm_expected_status(int part, int tag) {
+  job_t *job = find_job(part, (uint32_t)tag, 0);
+  return job ? job->status : -1;
+}
+
+int tlm_result_words(int part, int tag) {
+  job_t *job = find_job(part, (uint32_t)tag, 0);
+  return job && job->status == TLM_OK ? job->dst_words : 0;
+}
+
+uint64_t tlm_result_addr(int part, int tag) {
+  job_t *job = find_job(part, (uint32_t)tag, 0);
+  return job ? job->dst : 0;
+}
+
+uint64_t tlm_result_word(int part, int tag, int index) {
+  job_t *job = find_job(part, (uint32_t)tag, 0);
+  return job && index < MAX_HOST_WORDS ? job->words[index] : 0;
+}
+
+/* RING STATE */
+void tlm_completion_write_failed(int part) {
+  rings[part].cq_failed = 1;
+  pause_ring(part, TLM_WRITE_ERROR);
+}
+
+void tlm_resume(int part) {
+  rings[part].paused = 0;
+  rings[part].code = 0;
+  rings[part].cq_failed = 0;
+}
+
+int tlm_paused(int part) { return rings[part].paused; }
+
+int tlm_pause_code(int part) { return rings[part].paused ? rings[part].code : 0; }
+
+void tlm_part_reset(int part) {
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (jobs[i].used && jobs[i].part == part) jobs[i].used = 0;
+  }
+  memset(&rings[part], 0, sizeof(ring_t));
+}
+
+int tlm_pending(int part) {
+  int count = 0;
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (jobs[i].used && !jobs[i].done && jobs[i].part == part) count++;
+  }
+  return count;
+}
+
+int tlm_completed(int part) { return completed_count[part]; }

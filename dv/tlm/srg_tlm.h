@@ -1,0 +1,71 @@
+#ifndef SRG_TLM_H
+#define SRG_TLM_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* STATUS CODES */
+enum {
+  TLM_OK = 0x00,
+  TLM_UNSUPPORTED = 0x01,
+  TLM_BAD_OPCODE = 0x02,
+  TLM_BAD_FIELD = 0x03,
+  TLM_BAD_SIZE = 0x04,
+  TLM_KEY_SLOT = 0x05,
+  TLM_WINDOW = 0x06,
+  TLM_READ_ERROR = 0x07,
+  TLM_WRITE_ERROR = 0x08,
+  TLM_OUT_OF_RANGE = 0x09,
+  TLM_ENTROPY = 0x0A,
+  TLM_KEY_INVALID = 0x0B,
+  TLM_VERIFY_FAIL = 0x0C
+};
+
+/* SETUP */
+void tlm_init(int num_partitions, int num_cores, int num_pe, int max_bits);
+void tlm_mem_write(uint64_t addr, uint64_t data);
+uint64_t tlm_mem_read(uint64_t addr);
+void tlm_set_window(int part, int window, uint64_t base, uint64_t limit, int read, int write);
+void tlm_add_error(uint64_t first, uint64_t last, int is_write);
+void tlm_clear_errors(void);
+void tlm_set_owner(int slot, int owner, int assigned);
+void tlm_set_entropy_fail(int fail);
+
+/* JOBS */
+/* Predicts the job of the descriptor at desc_addr and returns its status. */
+int tlm_submit(int part, uint64_t desc_addr);
+
+/* Checks an observed record. 0 when it matches, and tlm_message() tells otherwise. */
+int tlm_complete(int part, uint64_t word0, uint64_t word1);
+const char *tlm_message(void);
+
+/* Expected result buffer of a completed or pending job, by partition and tag. */
+int tlm_result_words(int part, int tag);
+uint64_t tlm_result_addr(int part, int tag);
+uint64_t tlm_result_word(int part, int tag, int index);
+int tlm_expected_status(int part, int tag);
+
+/* RING STATE */
+void tlm_completion_write_failed(int part);
+void tlm_resume(int part);
+int tlm_paused(int part);
+int tlm_pause_code(int part);
+void tlm_part_reset(int part);
+int tlm_pending(int part);
+int tlm_completed(int part);
+
+/* KEY STORE */
+int tlm_record_valid(int slot);
+
+/* COSTS */
+int tlm_product_cycles(int m);
+int tlm_scrub_cycles(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,122 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "srg_tlm.h"
+
+#define REGION 0x100000000ull
+#define SQ (REGION + 0x0)
+#define HEAP (REGION + 0x10000)
+
+static int failures;
+static int passes;
+
+static void expect(int seen, int expected, const char *name) {
+  if (seen != expected) {
+    printf("tlm: %s: got 0x%02x, expected 0x%02x\n", name, seen, expected);
+    failures++;
+  } else {
+    passes++;
+  }
+}
+
+static void write_words(uint64_t addr, const uint64_t *words, int count) {
+  for (int i = 0; i < count; i++) tlm_mem_write(addr + 8ull * i, words[i]);
+}
+
+/* a 512-bit modexp of 3^5 mod (2^511 + 1), as descriptor words */
+static void modexp_desc(uint64_t desc[8], uint32_t tag) {
+  memset(desc, 0, 8 * sizeof(uint64_t));
+  desc[0] = 0x01 | (1ull << 8) | (512ull << 32);
+  desc[1] = tag | (3ull << 32);
+  desc[2] = HEAP;
+  desc[3] = HEAP + 0x100;
+  desc[4] = HEAP + 0x200;
+  desc[5] = HEAP + 0x300;
+}
+
+static int submit(uint64_t desc[8], uint32_t tag) {
+  desc[1] = (desc[1] & ~0xFFFFFFFFull) | tag;
+  write_words(SQ + 64ull * (tag % 64), desc, 8);
+  return tlm_submit(0, SQ + 64ull * (tag % 64));
+}
+
+int main(void) {
+  uint64_t base[8] = {3};
+  uint64_t exponent[1] = {5};
+  uint64_t modulus[8] = {1, 0, 0, 0, 0, 0, 0, 1ull << 63};
+  uint64_t desc[8];
+  uint32_t tag = 0;
+
+  tlm_init(4, 2, 8, 2048);
+  tlm_set_window(0, 0, REGION, REGION + 0xFFFFF, 1, 1);
+  tlm_add_error(REGION + 0xE0000, REGION + 0xE0FFF, 0);
+  write_words(HEAP, base, 8);
+  write_words(HEAP + 0x100, exponent, 1);
+  write_words(HEAP + 0x200, modulus, 8);
+
+  /* a good job and its result */
+  modexp_desc(desc, tag);
+  expect(submit(desc, tag), TLM_OK, "good modexp");
+  expect(tlm_result_words(0, (int)tag), 8, "result words");
+  expect((int)tlm_result_word(0, (int)tag, 0), 243, "3^5");
+  expect(tlm_complete(0, tag | (0x01ull << 40), 0), 1, "record charged zero");
+  tag++;
+
+  /* the first failing check gives the status */
+  modexp_desc(desc, tag);
+  desc[0] = 0x7E | (1ull << 63);
+  expect(submit(desc, tag++), TLM_BAD_OPCODE, "unknown opcode with a reserved bit");
+  modexp_desc(desc, tag);
+  desc[0] = 0x12 | (1ull << 63);
+  expect(submit(desc, tag++), TLM_UNSUPPORTED, "unsupported opcode with a reserved bit");
+  modexp_desc(desc, tag);
+  desc[0] |= 1ull << 24;
+  desc[0] = (desc[0] & ~(0xFFFFull << 32)) | (520ull << 32);
+  expect(submit(desc, tag++), TLM_BAD_FIELD, "reserved bit before a bad size");
+  modexp_desc(desc, tag);
+  desc[0] &= ~(1ull << 8);
+  expect(submit(desc, tag++), TLM_BAD_FIELD, "modexp without PUBLIC");
+  modexp_desc(desc, tag);
+  desc[1] = (desc[1] & 0xFFFFFFFFull) | (513ull << 32);
+  desc[5] = REGION + 0x200000;
+  expect(submit(desc, tag++), TLM_BAD_SIZE, "exponent too long before a window");
+  modexp_desc(desc, tag);
+  desc[0] = (desc[0] & ~(0x1FFull << 48)) | (7ull << 48) | 0x03;
+  desc[0] &= ~(1ull << 8);
+  expect(submit(desc, tag++), TLM_BAD_SIZE, "signature with an exponent length");
+  modexp_desc(desc, tag);
+  desc[0] = 0x03 | (512ull << 32) | (7ull << 48);
+  desc[1] &= 0xFFFFFFFFull;
+  desc[3] = desc[4] = 0;
+  expect(submit(desc, tag++), TLM_KEY_SLOT, "signature on a slot not owned");
+  modexp_desc(desc, tag);
+  desc[5] = REGION + 0x200000;
+  desc[2] = REGION + 0xE0000;
+  expect(submit(desc, tag++), TLM_WINDOW, "window before a read error");
+  modexp_desc(desc, tag);
+  desc[2] = REGION + 0xE0FF8;
+  expect(submit(desc, tag++), TLM_READ_ERROR, "one failing beat");
+
+  /* pause follows the first pausing record, and resume clears it */
+  tlm_set_entropy_fail(0);
+  expect(tlm_complete(0, 1 | (0x02ull << 32) | (0x7Eull << 40), 0), 0, "bad opcode record");
+  expect(tlm_paused(0), 1, "paused");
+  expect(tlm_pause_code(0), TLM_BAD_OPCODE, "pause code");
+  expect(tlm_complete(0, 2 | (0x01ull << 32) | (0x12ull << 40), 0), 0, "unsupported record");
+  expect(tlm_pause_code(0), TLM_BAD_OPCODE, "first pause kept");
+  tlm_resume(0);
+  expect(tlm_paused(0), 0, "resumed");
+
+  /* a partition reset drops every job of the partition */
+  expect(tlm_pending(0) > 0, 1, "jobs pending");
+  tlm_part_reset(0);
+  expect(tlm_pending(0), 0, "nothing pending after the reset");
+
+  /* product cycles of the specification's examples */
+  int sizes[] = {8, 12, 16, 17, 32, 64, 128};
+  int cycles[] = {41, 60, 76, 95, 164, 552, 2096};
+  for (int i = 0; i < 7; i++) expect(tlm_product_cycles(sizes[i]), cycles[i], "T(m)");
+
+  printf("tlm: %d passed, %d failed\n", passes, failures);
+  return failures != 0;
+}

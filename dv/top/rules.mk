@@ -1,0 +1,76 @@
+# TOP-LEVEL TESTS
+# The CI set runs a two-core, four-partition build for speed and the default build for a few
+# tests. Keys and Miller-Rabin candidates are made afresh by the fixture script on every run.
+TOP_BUILD    := $(BUILD)/top
+TOP_FILES    := dv/top/tb_top.f
+TOP_SEED     := 1
+TOP_FIXTURES := $(TOP_BUILD)/fixtures.txt
+TOP_TLM_LIB  := $(TOP_BUILD)/libsrgtlm
+TOP_CC       ?= gcc
+TOP_CFLAGS   ?= -std=c11 -O2 -Wall -Wextra -fPIC
+TOP_C_FILES  := dv/tlm/srg_tlm.c dv/model/srg_model.c
+TOP_SOURCES  := dv/top/tb_top.sv dv/top/tb_top_memory.svh dv/top/tb_top_host.svh \
+  dv/top/tb_top_tests.svh $(TOP_C_FILES) dv/tlm/srg_tlm.h dv/model/srg_model.h
+PYTHON       ?= python3
+
+TOP_TESTS_SMALL := smoke modexp public crt malformed unsupported cq_fail global_reset \
+  part_reset part_reset_crt entropy random cq_full
+TOP_TESTS_DEFAULT := smoke modexp crt
+TOP_TESTS_FULL := public crt malformed cq_fail part_reset part_reset_crt random
+
+TOP_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --build-jobs 2 -CFLAGS -std=c++17 \
+  --coverage-line --coverage-user
+
+$(TOP_TLM_LIB).so: $(TOP_C_FILES) dv/tlm/srg_tlm.h dv/model/srg_model.h
+	@mkdir -p $(@D)
+	$(TOP_CC) $(TOP_CFLAGS) -shared $(TOP_C_FILES) -o $@
+
+$(TOP_BUILD)/tlm_selftest: dv/tlm/tlm_selftest.c $(TOP_C_FILES) dv/tlm/srg_tlm.h \
+  dv/model/srg_model.h
+	@mkdir -p $(@D)
+	$(TOP_CC) $(TOP_CFLAGS) dv/tlm/tlm_selftest.c $(TOP_C_FILES) -o $@
+
+.PHONY: test-top-tlm
+test-top-tlm: $(TOP_BUILD)/tlm_selftest
+	$(TOP_BUILD)/tlm_selftest
+
+$(TOP_FIXTURES): dv/top/top_fixtures.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/top/top_fixtures.py $@ --seed $(TOP_SEED)
+
+# $(call top_sim,TEST,BUILD,DEFINES): one test on one build, failing on a missing closing line
+top_sim = $(call sim_run,$(TOP_FILES),tb_top,$(TOP_SEED),$(3) $(SIM_DPI_LIB) $(TOP_TLM_LIB) \
+  +test=$(1) +fixtures=$(TOP_FIXTURES)) > $(TOP_BUILD)/$(2)_$(1).log 2>&1 \
+  || { tail -30 $(TOP_BUILD)/$(2)_$(1).log; echo "top: $(2) $(1) failed"; exit 1; }; \
+  grep -h "^$(1): [0-9]* passed, 0 failed" $(TOP_BUILD)/$(2)_$(1).log \
+  || { tail -30 $(TOP_BUILD)/$(2)_$(1).log; echo "top: $(2) $(1) failed"; exit 1; }
+
+.PHONY: test-top test-top-full test-top-verilator
+TESTS += test-top
+
+test-top-small-%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_SOURCES) FORCE
+	@$(call top_sim,$*,small,)
+
+test-top-default-%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_SOURCES) FORCE
+	@$(call top_sim,$*,default,+define+TB_DEFAULT_CFG)
+
+test-top: test-top-tlm $(addprefix test-top-small-,$(TOP_TESTS_SMALL)) \
+  $(addprefix test-top-default-,$(TOP_TESTS_DEFAULT))
+
+test-top-full: test-top $(addprefix test-top-default-,$(TOP_TESTS_FULL)) test-top-verilator
+
+# Verilator runs the same tests for coverage, from random register values.
+$(TOP_BUILD)/verilator/Vtb: $(TOP_SOURCES) $(TOP_FIXTURES) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -f $(TOP_FILES) --top-module tb_top \
+	  $(abspath $(TOP_C_FILES)) -CFLAGS -I$(abspath dv/tlm) \
+	  --Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+test-top-verilator: $(TOP_BUILD)/verilator/Vtb
+	@$(foreach test,$(TOP_TESTS_SMALL),$(TOP_BUILD)/verilator/Vtb +verilator+seed+$(TOP_SEED) \
+	  +verilator+rand+reset+2 +test=$(test) +fixtures=$(TOP_FIXTURES) \
+	  +verilator+coverage+file+$(TOP_BUILD)/coverage_$(test).dat \
+	  > $(TOP_BUILD)/verilator_$(test).log 2>&1 \
+	  || { tail -30 $(TOP_BUILD)/verilator_$(test).log; exit 1; }; \
+	  grep -h "^$(test): [0-9]* passed, 0 failed" $(TOP_BUILD)/verilator_$(test).log &&) true

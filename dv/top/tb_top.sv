@@ -1,0 +1,352 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  import srg_pkg::*;
+
+`ifdef TB_DEFAULT_CFG
+  localparam srg_cfg_t CFG = SRG_DEFAULT_CFG;
+`else
+  localparam srg_cfg_t CFG = '{
+      num_cores: 2,
+      num_pe: 8,
+      num_partitions: 4,
+      max_operand_bits: 2048,
+      num_key_slots: 512,
+      num_windows: 4
+  };
+`endif
+
+  localparam int unsigned NP = CFG.num_partitions;
+  localparam int unsigned SQ_LOG2 = 6;
+  localparam int unsigned CQ_LOG2 = 6;
+  localparam int unsigned MAX_WORDS = 64;  // host words of the largest operand
+  localparam int unsigned SLOTS_PER_PART = 64;
+
+  // MEMORY MAP
+  // Partition p owns 1 MiB at (p + 1) << 32, covered by its window 0. Error pages answer every
+  // beat with an error response. Everything from 0x10_0000 up lies outside the windows.
+  localparam logic [39:0] SQ_OFFSET = 40'h0_0000;
+  localparam logic [39:0] CQ_OFFSET = 40'h0_1000;
+  localparam logic [39:0] HEAP_OFFSET = 40'h1_0000;
+  localparam logic [39:0] HEAP_END = 40'hD_0000;
+  localparam logic [39:0] READ_SLVERR_PAGE = 40'hE_0000;
+  localparam logic [39:0] READ_DECERR_PAGE = 40'hE_1000;
+  localparam logic [39:0] WRITE_SLVERR_PAGE = 40'hF_0000;
+  localparam logic [39:0] WRITE_DECERR_PAGE = 40'hF_1000;
+  localparam logic [39:0] REGION_SIZE = 40'h10_0000;
+  localparam logic [39:0] OUTSIDE = 40'h20_0000;
+
+  function automatic logic [39:0] region(int p);
+    return 40'(p + 1) << 32;
+  endfunction
+
+  // MODEL
+  import "DPI-C" function void tlm_init(int parts, int cores, int pe, int bits);
+  import "DPI-C" function void tlm_mem_write(longint unsigned addr, longint unsigned data);
+  import "DPI-C" function void tlm_set_window(int part, int window, longint unsigned base,
+                                              longint unsigned limit, int read, int write);
+  import "DPI-C" function void tlm_add_error(longint unsigned first, longint unsigned last,
+                                             int is_write);
+  import "DPI-C" function void tlm_set_owner(int slot, int owner, int assigned);
+  import "DPI-C" function void tlm_set_entropy_fail(int fail);
+  import "DPI-C" function int tlm_submit(int part, longint unsigned desc_addr);
+  import "DPI-C" function int tlm_complete(int part, longint unsigned word0,
+                                           longint unsigned word1);
+  import "DPI-C" function string tlm_message();
+  import "DPI-C" function int tlm_expected_status(int part, int tag);
+  import "DPI-C" function int tlm_result_words(int part, int tag);
+  import "DPI-C" function longint unsigned tlm_result_word(int part, int tag, int index);
+  import "DPI-C" function void tlm_completion_write_failed(int part);
+  import "DPI-C" function void tlm_resume(int part);
+  import "DPI-C" function int tlm_paused(int part);
+  import "DPI-C" function int tlm_pause_code(int part);
+  import "DPI-C" function void tlm_part_reset(int part);
+  import "DPI-C" function int tlm_pending(int part);
+  import "DPI-C" function int tlm_record_valid(int slot);
+
+  // CLOCK, RESET AND WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = 8_000_000;
+  int errors = 0;
+  int checks = 0;
+  bit verbose;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit) begin
+      $display("top: watchdog after %0d cycles", cycle);
+      $fatal(1, "top: FAIL (watchdog)");
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $display("top: ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void pass_check();
+    checks++;
+  endfunction
+
+  // DUT
+  logic                    apb_psel = 1'b0;
+  logic                    apb_penable = 1'b0;
+  logic                    apb_pwrite = 1'b0;
+  logic [  APB_ADDR_W-1:0] apb_paddr = '0;
+  logic [  REG_DATA_W-1:0] apb_pwdata = '0;
+  logic [             3:0] apb_pstrb = '0;
+  logic                    apb_pready;
+  logic [  REG_DATA_W-1:0] apb_prdata;
+  logic                    apb_pslverr;
+
+  logic                    axil_awvalid = 1'b0;
+  logic                    axil_awready;
+  logic [ PAGE_ADDR_W-1:0] axil_awaddr = '0;
+  logic                    axil_wvalid = 1'b0;
+  logic                    axil_wready;
+  logic [  REG_DATA_W-1:0] axil_wdata = '0;
+  logic [             3:0] axil_wstrb = '0;
+  logic                    axil_bvalid;
+  logic                    axil_bready = 1'b0;
+  logic [             1:0] axil_bresp;
+  logic                    axil_arvalid = 1'b0;
+  logic                    axil_arready;
+  logic [ PAGE_ADDR_W-1:0] axil_araddr = '0;
+  logic                    axil_rvalid;
+  logic                    axil_rready = 1'b0;
+  logic [  REG_DATA_W-1:0] axil_rdata;
+  logic [             1:0] axil_rresp;
+
+  logic                    m_awvalid;
+  logic                    m_awready;
+  logic [    AXI_ID_W-1:0] m_awid;
+  logic [  AXI_ADDR_W-1:0] m_awaddr;
+  logic [             7:0] m_awlen;
+  logic [             2:0] m_awsize;
+  logic [             1:0] m_awburst;
+  logic [             3:0] m_awcache;
+  logic [             2:0] m_awprot;
+  logic                    m_wvalid;
+  logic                    m_wready;
+  logic [  AXI_DATA_W-1:0] m_wdata;
+  logic [             7:0] m_wstrb;
+  logic                    m_wlast;
+  logic                    m_bvalid;
+  logic                    m_bready;
+  logic [    AXI_ID_W-1:0] m_bid;
+  logic [             1:0] m_bresp;
+  logic                    m_arvalid;
+  logic                    m_arready;
+  logic [    AXI_ID_W-1:0] m_arid;
+  logic [  AXI_ADDR_W-1:0] m_araddr;
+  logic [             7:0] m_arlen;
+  logic [             2:0] m_arsize;
+  logic [             1:0] m_arburst;
+  logic [             3:0] m_arcache;
+  logic [             2:0] m_arprot;
+  logic                    m_rvalid;
+  logic                    m_rready;
+  logic [    AXI_ID_W-1:0] m_rid;
+  logic [  AXI_DATA_W-1:0] m_rdata;
+  logic [             1:0] m_rresp;
+  logic                    m_rlast;
+
+  logic                    entropy_valid;
+  logic                    entropy_ready;
+  host_word_t              entropy_data;
+  logic                    entropy_health_fail = 1'b0;
+  logic [          NP-1:0] irq;
+  logic                    alarm;
+
+  srg_top #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .apb_psel_i           (apb_psel),
+      .apb_penable_i        (apb_penable),
+      .apb_pwrite_i         (apb_pwrite),
+      .apb_paddr_i          (apb_paddr),
+      .apb_pwdata_i         (apb_pwdata),
+      .apb_pstrb_i          (apb_pstrb),
+      .apb_pprot_i          (3'b000),
+      .apb_pready_o         (apb_pready),
+      .apb_prdata_o         (apb_prdata),
+      .apb_pslverr_o        (apb_pslverr),
+      .s_axil_awvalid_i     (axil_awvalid),
+      .s_axil_awready_o     (axil_awready),
+      .s_axil_awaddr_i      (axil_awaddr),
+      .s_axil_awprot_i      (3'b000),
+      .s_axil_wvalid_i      (axil_wvalid),
+      .s_axil_wready_o      (axil_wready),
+      .s_axil_wdata_i       (axil_wdata),
+      .s_axil_wstrb_i       (axil_wstrb),
+      .s_axil_bvalid_o      (axil_bvalid),
+      .s_axil_bready_i      (axil_bready),
+      .s_axil_bresp_o       (axil_bresp),
+      .s_axil_arvalid_i     (axil_arvalid),
+      .s_axil_arready_o     (axil_arready),
+      .s_axil_araddr_i      (axil_araddr),
+      .s_axil_arprot_i      (3'b000),
+      .s_axil_rvalid_o      (axil_rvalid),
+      .s_axil_rready_i      (axil_rready),
+      .s_axil_rdata_o       (axil_rdata),
+      .s_axil_rresp_o       (axil_rresp),
+      .m_axi_awvalid_o      (m_awvalid),
+      .m_axi_awready_i      (m_awready),
+      .m_axi_awid_o         (m_awid),
+      .m_axi_awaddr_o       (m_awaddr),
+      .m_axi_awlen_o        (m_awlen),
+      .m_axi_awsize_o       (m_awsize),
+      .m_axi_awburst_o      (m_awburst),
+      .m_axi_awcache_o      (m_awcache),
+      .m_axi_awprot_o       (m_awprot),
+      .m_axi_wvalid_o       (m_wvalid),
+      .m_axi_wready_i       (m_wready),
+      .m_axi_wdata_o        (m_wdata),
+      .m_axi_wstrb_o        (m_wstrb),
+      .m_axi_wlast_o        (m_wlast),
+      .m_axi_bvalid_i       (m_bvalid),
+      .m_axi_bready_o       (m_bready),
+      .m_axi_bid_i          (m_bid),
+      .m_axi_bresp_i        (m_bresp),
+      .m_axi_arvalid_o      (m_arvalid),
+      .m_axi_arready_i      (m_arready),
+      .m_axi_arid_o         (m_arid),
+      .m_axi_araddr_o       (m_araddr),
+      .m_axi_arlen_o        (m_arlen),
+      .m_axi_arsize_o       (m_arsize),
+      .m_axi_arburst_o      (m_arburst),
+      .m_axi_arcache_o      (m_arcache),
+      .m_axi_arprot_o       (m_arprot),
+      .m_axi_rvalid_i       (m_rvalid),
+      .m_axi_rready_o       (m_rready),
+      .m_axi_rid_i          (m_rid),
+      .m_axi_rdata_i        (m_rdata),
+      .m_axi_rresp_i        (m_rresp),
+      .m_axi_rlast_i        (m_rlast),
+      .entropy_valid_i      (entropy_valid),
+      .entropy_ready_o      (entropy_ready),
+      .entropy_data_i       (entropy_data),
+      .entropy_health_fail_i(entropy_health_fail),
+      .irq_o                (irq),
+      .alarm_o              (alarm)
+  );
+
+  // PARTITION STATE
+  logic [39:0] sq_base[NP];
+  logic [39:0] cq_base[NP];
+  bit          cq_enabled[NP];
+  bit          in_part_reset[NP];
+  int          sq_tail[NP];
+  int          cq_head[NP];
+  int          records_seen[NP];
+  int          failed_records[NP];
+  logic [39:0] heap_next[NP];
+  int          next_tag[NP];
+  bit          part_active[NP];
+  int          quota_of[NP];
+  int          fetched[NP];  // descriptors read
+  int          drained[NP];  // records read from the overflow FIFO
+  int          cq_log2[NP];
+  bit          consume_hold[NP];  // leave CQ_HEAD where it is
+
+  // result buffer of each job, by {partition, tag}
+  logic [39:0] job_dst[bit [39:0]];
+  int          job_dst_words[bit [39:0]];
+  host_word_t  dst_fill = 64'hF11F_F11F_0000_0000;
+
+  bit          reset_check_on = 1'b1;
+
+  `include "tb_top_memory.svh"
+  `include "tb_top_host.svh"
+  `include "tb_top_tests.svh"
+
+  // ENTROPY SOURCE
+  // Words come from $urandom, which follows the run's seed. A word is held until it is taken.
+  logic entropy_source_on = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entropy_valid <= 1'b0;
+      entropy_data  <= '0;
+    end else if (!entropy_valid || entropy_ready) begin
+      entropy_valid <= entropy_source_on && ($urandom_range(0, 3) != 0);
+      entropy_data  <= {$urandom, $urandom};
+    end
+  end
+
+  task automatic health_failure();
+    @(posedge clk);
+    entropy_health_fail <= 1'b1;
+    @(posedge clk);
+    entropy_health_fail <= 1'b0;
+    tlm_set_entropy_fail(1);
+  endtask
+
+  // RESET PORT CHECK
+  // While reset is low every valid and ready output, the interrupts and the alarm stay low.
+  always @(posedge clk) begin
+    if (!rst_n && reset_check_on) begin
+      if (apb_pready || axil_awready || axil_wready || axil_bvalid || axil_arready ||
+          axil_rvalid || m_awvalid || m_wvalid || m_bready || m_arvalid || m_rready ||
+          entropy_ready || (|irq) || alarm)
+        fail("an output port is active while rst_ni is low");
+    end
+  end
+
+  // ALARM
+  // No test here feeds a bad key or a failing check, so the alarm must stay low.
+  bit alarm_reported = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && alarm && !alarm_reported) begin
+      alarm_reported = 1'b1;
+      fail("alarm_o raised");
+    end
+  end
+
+  // MAIN
+  string test_name;
+
+  initial begin
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    tlm_init(NP, CFG.num_cores, CFG.num_pe, CFG.max_operand_bits);
+    $display("top: test %s, %0d cores, %0d partitions, %0d bits", test_name, CFG.num_cores, NP,
+             CFG.max_operand_bits);
+    apply_reset(20);
+
+    case (test_name)
+      "smoke": test_smoke();
+      "modexp": test_modexp_one();
+      "public": test_public();
+      "crt": test_crt();
+      "malformed": test_malformed();
+      "unsupported": test_unsupported();
+      "cq_fail": test_cq_fail();
+      "global_reset": test_global_reset();
+      "part_reset": test_part_reset(1'b0);
+      "part_reset_crt": test_part_reset(1'b1);
+      "entropy": test_entropy();
+      "random": test_random();
+      "cq_full": test_cq_full();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    final_checks();
+    if (errors == 0 && checks > 0) begin
+      $display("%s: %0d passed, 0 failed", test_name, checks);
+    end else begin
+      $display("%s: %0d passed, %0d failed", test_name, checks, errors + (checks == 0));
+      $error("top: FAIL");
+    end
+    $finish;
+  end
+
+endmodule
