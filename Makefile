@@ -10,14 +10,24 @@ include tools/tools.mk
 
 TESTS :=
 include $(sort $(wildcard dv/*/rules.mk))
+include $(sort $(wildcard formal/*/rules.mk))
 
 .PHONY: ci
 ci: lint test elab mutants
 	@echo "ci: lint, test, elab and mutants passed"
 
+# Tests that are known to fail stay in the suite. They run, their outcome is printed, and they do
+# not stop the run. Each one has a line in the known-issues list of README.md.
+KNOWN_FAILING :=
+
 .PHONY: test
-test: $(TESTS)
-	@echo "test: $(words $(TESTS)) test targets passed"
+test: $(filter-out $(KNOWN_FAILING),$(TESTS))
+	@mkdir -p $(BUILD); for known in $(KNOWN_FAILING); do \
+	  if $(MAKE) --no-print-directory $$known > $(BUILD)/$$known.log 2>&1; then \
+	    echo "test: $$known now passes, take it off the known-failing list"; exit 1; \
+	  else echo "test: $$known fails as listed in the known issues (log $(BUILD)/$$known.log)"; fi; \
+	done
+	@echo "test: $(words $(filter-out $(KNOWN_FAILING),$(TESTS))) test targets passed"
 
 # BUILDS
 # Each shipped build is a value of srg_pkg::srg_cfg_t given to srg_top as CFG: cores, processing

@@ -29,66 +29,70 @@ this release.
      - First halves park in a dedicated hand-over buffer of ``num_cores`` entries, a first half is
        dispatched only when an entry is free, and second halves are served right after newly
        backlogged partitions.
-     - not yet
+     - ``test-sched`` (one-core build, two partitions of CRT and plain jobs to completion); the
+       eight-partition case at the top level is not yet run
    * - 3
      - With unequal primes the short half reaches Garner before s_p exists.
      - serious
      - Both halves use n/2-bit operands and an n/2 + 64-bit exponent, and import refuses primes
        that are not both exactly n/2 bits.
-     - not yet
+     - ``test-core`` (import of unbalanced primes refused)
    * - 4
      - Four cores owning one key-port cycle in four leave no cycle for write-back, import or
        zeroization, so blinding locks are never released.
      - serious
      - A five-cycle frame with one phase per core and one shared phase; pair write-back uses the
        core's own phase.
-     - not yet
+     - ``test-keystore`` (frame phases, shared-phase zeroization); ``test-core`` (own phase only)
    * - 5
      - A job dispatched one cycle later waits up to three more cycles for its first key word, so
        identical jobs differ in core-busy time.
      - serious
      - Dispatch only on frame phase 0.
-     - not yet
+     - ``test-core`` (equal cycles over 50 keys, jobs dispatched on phase 0); ``formal-sched``
+       (dispatch only on phase 0, to depth 20)
    * - 6
      - Garner fails when s_q >= p (p = 11, q = 13, s_p = 0, s_q = 12 gives -1), and the alarm is
        raised.
      - serious
      - s_q is reduced mod p with one product before Garner.
-     - not yet
+     - ``test-core`` (q > p with s_q >= p, message divisible by p)
    * - 7
      - A weight-1 partition that went idle in debt waits about 800k cycles for its next job.
      - serious
      - Replenishment credits idle partitions too, capped at one quantum.
-     - not yet
+     - ``test-sched`` (light-load bound after a large job)
    * - 8
      - Verify-after-sign time follows e, so private operations of one size differ by up to 8,205
        cycles between keys.
      - serious
      - e is odd with 3 <= e < 2^32 and verify uses one fixed schedule over 32 exponent bits.
-     - not yet
+     - ``test-core`` (equal cycles over 50 keys)
    * - 9
      - m = N + 1 signs to 1, verify fails, and any tenant can raise the alarm.
      - serious
      - The message is compared with N first and the job completes with ``OUT_OF_RANGE``, no alarm,
        unused charge refunded.
-     - not yet
+     - ``test-core`` (m = N and m = N + 1)
    * - 10
      - One failed completion write drops the completions of the partition's other jobs.
      - serious
      - Undeliverable records go to a per-partition completion overflow FIFO.
-     - not yet
+     - ``test-qmgr`` (failed completion write with jobs in flight); ``test-top`` (``cq_fail``)
    * - 11
      - A reset frees an output slot that an issued burst still reads, and the rest of the burst
        writes another partition's result into the reset partition's buffer.
      - serious
      - A slot stays allocated until its bursts have their write responses, and beats after a reset
        go out with ``WSTRB`` zero.
-     - not yet
+     - ``test-qmgr`` (partition reset with ``WREADY`` low in mid-burst); ``test-guard`` (slot held
+       until its release)
    * - 12
      - An entropy failure after dispatch leaves a job without its nonce.
      - serious
      - A job's entropy words move into the core at dispatch, and only unassigned words are flushed.
-     - not yet
+     - ``test-sched`` (entropy failure between the halves); ``test-keystore`` (only unassigned words
+       flushed)
    * - 13
      - The public window table overflows the operand banks at the 2,048-bit build.
      - serious
@@ -103,7 +107,7 @@ this release.
      - A reset between dispatch and pair write-back leaves the blinding lock held.
      - serious
      - An abort releases the lock.
-     - not yet
+     - ``test-sched`` (partition reset while both halves run, then the same key again)
    * - 16
      - ECDSA verify with u1 G + u2 Q at infinity raises the alarm.
      - serious
@@ -129,18 +133,19 @@ this release.
      - A 512-bit Miller-Rabin round exceeds the fairness error budget.
      - minor
      - The fairness mix uses 256-bit rounds.
-     - not yet
+     - ``test-sched`` (shares for weights 1:2:4:8 with stub job costs); the top-level mix is not
+       yet run
    * - 21
      - The listed RSA-4096 record took 69 slots, so only seven keys fit.
      - minor
      - R^2 mod N is computed in the verify step, which brings the record to 61 slots.
-     - not yet
+     - ``test-core`` (record layout at 512 and 1,024 bits)
    * - 22
      - Measured from the doorbell, the light-load bound cannot hold for 4,096-bit jobs.
      - minor
      - Both times are taken from the cycle the job is ready on chip, and a newly backlogged
        partition's fetch starts within a fixed number of cycles of its doorbell.
-     - not yet
+     - ``test-qmgr`` (fetch latency after a doorbell); ``test-sched`` (light-load bound)
    * - R2-1
      - One tenant's RSA-4096 key generation holds the single key-generation engine for about a
        second, so another tenant's P-256 key generation waits although cores are free.
@@ -154,31 +159,31 @@ this release.
      - serious
      - An owner change clears the record's valid bit at once, zeroizes and reads back the slots,
        and installs the new owner only afterwards.
-     - not yet
+     - ``test-keystore``, ``test-regs`` (owner change zeroizes before the new owner takes effect)
    * - R2-3
      - An entropy failure between the two CRT halves leaves the hand-over entry allocated, or frees
        it while the first half still runs.
      - serious
      - One record per CRT job covers both halves; an early end cancels the pending half, and the
        completion and the entry release wait until neither half is pending or running.
-     - not yet
+     - ``test-sched`` (entropy failure between the halves, entry freed once)
    * - R2-4
      - After a resume, a partition whose completion writes keep failing can overflow its
        completion overflow FIFO.
      - serious
      - Records in the FIFO count as jobs in flight until the host reads them.
-     - not yet
+     - not yet (the rule is built: overflow records count as jobs in flight)
    * - R2-5
      - A zeroization can run while a half still uses the key and writes back its blinding pair,
        so it reports success on a key that is then rewritten, or raises a false alarm.
      - serious
      - Jobs using each record are counted from validation to completion; zeroization, import and
        owner change block new jobs and start when the count is zero.
-     - not yet
+     - ``test-keystore`` (zeroization waits for the use count); only RSA-CRT jobs are counted
    * - R2-6
      - A tenant imports a key with a composite p, then signs; verify-after-sign fails and raises
        the global alarm, which can stop every partition's dispatch.
      - serious
-     - Import checks N = p q; alarm causes are recorded per partition, and halt-on-alarm stops only
-       the partition that raised it.
-     - not yet
+     - Import checks N = p q and runs one Miller-Rabin round on each prime; alarm causes are
+       recorded per partition, and halt-on-alarm stops only the partition that raised it.
+     - ``test-core`` (import with N != p q refused); per-partition halt is built, not yet tested
