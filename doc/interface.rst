@@ -435,7 +435,10 @@ Each partition has four AXI windows set by management. A window has a 40-bit bas
 inclusive limit, a read permission and a write permission. A window with base above limit is empty.
 A burst is allowed when every byte it touches lies in one window of the burst's partition that has
 the matching permission. A burst that is not allowed is never issued: its job completes with
-``WINDOW`` and the ring pauses. Descriptor reads, operand reads, result writes and completion record
+``WINDOW`` and the ring pauses. Each operand buffer and the result buffer of a job must lie whole in
+one window with the matching permission, which validation checks before the job reaches a core
+(such a job is charged zero). The check is repeated on every burst, so a job whose window is
+changed by management while it runs completes with ``WINDOW`` and is charged the cycles it used. Descriptor reads, operand reads, result writes and completion record
 writes are all checked. A completion record write that is not allowed is handled like a failed
 completion write.
 

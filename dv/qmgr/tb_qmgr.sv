@@ -274,6 +274,7 @@ module tb_qmgr
     bit ok;
     last = addr + ((40'(len) + 1) << 3) - 1;
     if (addr[39:12] != last[39:12]) fail($sformatf("%s burst at %h crosses 4 KiB", kind, addr));
+    if (len > 8'd15) fail($sformatf("%s burst at %h of %0d beats", kind, addr, int'(len) + 1));
     p  = owner_of(addr);
     ok = 1'b0;
     if (p >= 0 && p < NP) begin

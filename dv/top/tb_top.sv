@@ -243,6 +243,7 @@ module tb_top;
   logic [39:0] cq_base[NP];
   bit          cq_enabled[NP];
   bit          in_part_reset[NP];
+  bit          presented_at_reset[NP];  // a W beat of the partition was on the bus at its reset
   int          sq_tail[NP];
   int          cq_head[NP];
   int          records_seen[NP];

@@ -241,9 +241,14 @@
           for (int b = 0; b < 8; b++)
             new_word[8*b+:8] = m_wstrb[b] ? m_wdata[8*b+:8] : old_word[8*b+:8];
           if (m_wstrb != 8'hFF) write_queue[0].strobes_full = 1'b0;
-          if (p >= 0 && in_part_reset[p] && m_wstrb != 0)
-            fail($sformatf("partition %0d: write beat at %010h with strobes %02h after its reset",
-                           p, addr, m_wstrb));
+          // A beat already presented when the reset was written keeps its strobes, as AXI
+          // requires. Every later beat of the partition must carry none.
+          if (p >= 0 && in_part_reset[p]) begin
+            if (presented_at_reset[p]) presented_at_reset[p] = 1'b0;
+            else if (m_wstrb != 0)
+              fail($sformatf("partition %0d: write beat at %010h with strobes %02h after its reset",
+                             p, addr, m_wstrb));
+          end
           if (p >= 0 && m_wstrb == 0) zero_strobe_beats[p]++;
           if (m_wstrb != 0 && error_resp(addr, 1'b1) == 0) memory[longint'(addr >> 3)] = new_word;
           if (error_resp(addr, 1'b1) != 0) write_queue[0].resp = error_resp(addr, 1'b1);

@@ -740,6 +740,7 @@
     hold_partition = -1;
     apb_write(REG_PART_RESET, 32'(1 << target));
     if (verbose) $display("top: cycle %0d partition %0d reset written", cycle, target);
+    presented_at_reset[target] = m_wvalid && !m_wready;
     in_part_reset[target] = 1'b1;
     tlm_part_reset(target);
     part_active[target] = 1'b0;

@@ -363,6 +363,7 @@ module srg_qmgr
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .part_reset_i        (part_reset_i),
+      .windows_i           (windows_i),
       .beat_i              (beat),
       .check_valid_i       (check_valid),
       .check_ready_o       (check_ready),

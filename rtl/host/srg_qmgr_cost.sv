@@ -22,52 +22,43 @@ module srg_qmgr_cost
   localparam int unsigned SizeW = $clog2(Sizes);
   localparam int unsigned Entries = 1 << SizeW;  // a whole power of two, unused ones zero
   localparam int unsigned MaxM = max_words(CFG);
+  localparam int unsigned Widths = 8;  // window widths 1 to 6, indexed by width
+  localparam int unsigned WidthW = $clog2(Widths);
   localparam int unsigned EntryW = 32;
-  localparam int unsigned ProductW = 16;
+  localparam int unsigned CoefW = 16;
+  localparam int unsigned DigitW = 16;
+  localparam int unsigned WordsW = 8;
 
   typedef logic [Entries-1:0][EntryW-1:0] table_t;
+  typedef logic [Entries-1:0][CoefW-1:0] coef_table_t;
+  typedef logic [Widths-1:0][Entries-1:0][EntryW-1:0] width_table_t;
 
   // CONSTANT TABLES
-  // The cost functions of the core package, evaluated once per operand size. A modular
-  // exponentiation also depends on its exponent, so its table keeps the part that does not, and
-  // the rest is added below in the same terms as the package function.
-  function automatic int unsigned product_cycles(int unsigned k);
-    return mmul_cycles(2 * k, CFG.num_pe) + 1;
+  // A modular exponentiation costs A(n, width) + B(n) l + C(n) digits + G(n) words for an exponent
+  // of l bits in that many 64-bit words (one at least). Every coefficient is taken from op_cost at
+  // a few exponents, so the tables follow the package, and the form is checked at other exponents
+  // during elaboration. Each size is evaluated in its own block to stay within the step limit of
+  // constant evaluation.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int modexp_cost(int unsigned n, int unsigned exp_bits);
+    return int'(op_cost(CFG, OP_RSA_MODEXP, size_bits_t'(n), size_bits_t'(exp_bits), HALF_NONE));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic int exponent_words(int unsigned exp_bits);
+    return (exp_bits > 64) ? int'((exp_bits + 63) >> 6) : 1;
   endfunction
 
-  function automatic int unsigned table_step(int unsigned k);
-    return product_cycles(k) + rsa_alu(ALU_COPY, 2 * k) + 1;
+  function automatic int digit_count(int unsigned n, int unsigned exp_bits);
+    return int'(rsa_digits(exp_bits, rsa_window_width(exp_bits, n >> 5, MaxM)));
   endfunction
 
-  function automatic int unsigned exponent_words(int unsigned exp_bits);
-    return (exp_bits > 64) ? 2 * ((exp_bits + 63) >> 6) : 2;
-  endfunction
-
-  function automatic table_t product_table();
-    table_t entries;
-    entries = '0;
-    for (int unsigned k = 1; k < Sizes; k++) entries[k] = EntryW'(product_cycles(k));
-    return entries;
-  endfunction
-
-  function automatic table_t step_table();
-    table_t entries;
-    entries = '0;
-    for (int unsigned k = 1; k < Sizes; k++) entries[k] = EntryW'(table_step(k));
-    return entries;
-  endfunction
-
-  // rsa_modexp at an exponent of 2 bits (width 1, 2 digits), less its exponent terms
-  function automatic table_t modexp_table();
-    table_t entries;
-    entries = '0;
-    for (int unsigned k = 1; k < Sizes; k++) begin
-      int unsigned whole;
-      whole = 32'(op_cost(CFG, OP_RSA_MODEXP, size_bits_t'(64 * k), size_bits_t'(2), HALF_NONE));
-      entries[k] = EntryW'(whole - rsa_xfer(XFER_STAGE_IN, 2) - 5 * 2 -
-                           2 * (product_cycles(k) + 1) - 2 * product_cycles(k));
+  // the shortest exponent of each width, before the cap on large operands
+  function automatic int unsigned band_start(int unsigned width);
+    for (int unsigned exp_bits = 2; exp_bits <= 2048; exp_bits++) begin
+      if (rsa_window_width(exp_bits, 0, MaxM) == width) return exp_bits;
     end
-    return entries;
+    return 0;
   endfunction
 
   function automatic table_t fixed_table(opcode_e opcode);
@@ -85,35 +76,105 @@ module srg_qmgr_cost
     return entries;
   endfunction
 
-  localparam table_t ProductTable = product_table();
-  localparam table_t StepTable = step_table();
-  localparam table_t ModexpTable = modexp_table();
   localparam table_t WitnessTable = fixed_table(OP_RSA_MR_ROUND);
   localparam table_t SignTable = fixed_table(OP_RSA_CRT_SIGN);
   localparam table_t ImportTable = fixed_table(OP_RSA_IMPORT);
 
-  // LOOKUP AND EXPONENT TERMS
-  logic        [   SizeW-1:0] size_index;
-  int unsigned                width;
-  logic        [ProductW-1:0] digits;
-  logic        [ProductW-1:0] exponent_load;
+  coef_table_t  bit_table;
+  coef_table_t  digit_table;
+  coef_table_t  word_table;
+  width_table_t modexp_table;
+
+  for (genvar k = 0; k < Entries; k++) begin : g_size
+    if (k == 0 || k >= Sizes) begin : g_unused
+      assign bit_table[k] = '0;
+      assign digit_table[k] = '0;
+      assign word_table[k] = '0;
+      for (genvar width = 0; width < Widths; width++) begin : g_width
+        assign modexp_table[width][k] = '0;
+      end
+    end else begin : g_used
+      localparam int unsigned N = 64 * k;
+      localparam int Cost8 = modexp_cost(N, 8);
+      localparam int Cost9 = modexp_cost(N, 9);
+      localparam int Cost10 = modexp_cost(N, 10);
+      localparam int Cost64 = modexp_cost(N, 64);
+      localparam int Cost65 = modexp_cost(N, 65);
+
+      // 9 and 10 bits share their digit count at width 2, 8 has one digit less, and 64 and 65
+      // bits differ by one exponent word
+      localparam int BitCoef = Cost10 - Cost9;
+      localparam int DigitCoef = Cost9 - Cost8 - BitCoef;
+      localparam int WordCoef = Cost65 - Cost64 - BitCoef
+          - DigitCoef * (digit_count(N, 65) - digit_count(N, 64));
+
+      assign bit_table[k] = CoefW'(BitCoef);
+      assign digit_table[k] = CoefW'(DigitCoef);
+      assign word_table[k] = CoefW'(WordCoef);
+
+      for (genvar width = 0; width < Widths; width++) begin : g_width
+        localparam int unsigned Start = band_start(width);
+        if (Start != 0 && rsa_window_width(Start, N >> 5, MaxM) == width) begin : g_reached
+          localparam int Base = modexp_cost(N, Start) - BitCoef * int'(Start)
+              - DigitCoef * digit_count(N, Start) - WordCoef * exponent_words(Start);
+          assign modexp_table[width][k] = EntryW'(Base);
+        end else begin : g_capped
+          assign modexp_table[width][k] = '0;
+        end
+      end
+
+      // form check at the last exponent of each band, around the word steps and at full length
+      localparam int unsigned Samples = 11;
+      localparam int unsigned SampleBits[Samples] = '{
+          band_start(2) - 1,
+          band_start(3) - 1,
+          band_start(4) - 1,
+          band_start(5) - 1,
+          band_start(6) - 1,
+          66,
+          127,
+          128,
+          129,
+          N - 1,
+          N
+      };
+      for (genvar sample = 0; sample < Samples; sample++) begin : g_check
+        localparam int unsigned ExpBits = SampleBits[sample];
+        localparam int unsigned Reached = rsa_window_width(ExpBits, N >> 5, MaxM);
+        localparam int unsigned ReachedStart = band_start(Reached);
+        localparam int Base = modexp_cost(N, ReachedStart) - BitCoef * int'(ReachedStart)
+            - DigitCoef * digit_count(N, ReachedStart) - WordCoef * exponent_words(ReachedStart);
+        localparam int Formula = Base + BitCoef * int'(ExpBits)
+            + DigitCoef * digit_count(N, ExpBits) + WordCoef * exponent_words(ExpBits);
+        if (ExpBits <= N && Formula != modexp_cost(N, ExpBits)) begin : g_mismatch
+          $error("srg_qmgr_cost: op_cost no longer fits the cost tables");
+        end
+      end
+    end
+  end
+
+  // LOOKUP
+  logic [ SizeW-1:0] size_index;
+  logic [WidthW-1:0] window_width;
+  logic [DigitW-1:0] digits;
+  logic [WordsW-1:0] exponent_load;
 
   always_comb begin
     size_index = (32'(size_bits_i >> 6) < Sizes) ? SizeW'(size_bits_i >> 6) : '0;
-    width = rsa_window_width(32'(exp_bits_i), 32'(size_bits_i >> 5), MaxM);
-    digits = ProductW'(rsa_digits(32'(exp_bits_i), width));
-    exponent_load = ProductW'(rsa_xfer(XFER_STAGE_IN, exponent_words(32'(exp_bits_i))));
+    window_width = WidthW'(rsa_window_width(32'(exp_bits_i), 32'(size_bits_i >> 5), MaxM));
+    digits = DigitW'(rsa_digits(32'(exp_bits_i), 32'(window_width)));
+    exponent_load = WordsW'(exponent_words(32'(exp_bits_i)));
   end
 
   logic                           stage_valid_q;
   opcode_e                        opcode_q;
   logic       [       EntryW-1:0] base_q;
-  logic       [     ProductW-1:0] product_q;
-  logic       [     ProductW-1:0] step_q;
+  logic       [        CoefW-1:0] bit_coef_q;
+  logic       [        CoefW-1:0] digit_coef_q;
+  logic       [        CoefW-1:0] word_coef_q;
   size_bits_t                     exp_bits_q;
-  logic       [              2:0] width_q;
-  logic       [     ProductW-1:0] digits_q;
-  logic       [     ProductW-1:0] exponent_load_q;
+  logic       [       DigitW-1:0] digits_q;
+  logic       [       WordsW-1:0] exponent_load_q;
   logic       [ENTROPY_CNT_W-1:0] entropy_words_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -121,10 +182,10 @@ module srg_qmgr_cost
       stage_valid_q <= 1'b0;
       opcode_q <= OP_RSA_MODEXP;
       base_q <= '0;
-      product_q <= '0;
-      step_q <= '0;
+      bit_coef_q <= '0;
+      digit_coef_q <= '0;
+      word_coef_q <= '0;
       exp_bits_q <= '0;
-      width_q <= '0;
       digits_q <= '0;
       exponent_load_q <= '0;
       entropy_words_q <= '0;
@@ -132,14 +193,14 @@ module srg_qmgr_cost
       stage_valid_q <= valid_i;
       if (valid_i) begin
         opcode_q <= opcode_i;
-        product_q <= ProductW'(ProductTable[size_index]);
-        step_q <= ProductW'(StepTable[size_index]);
+        bit_coef_q <= bit_table[size_index];
+        digit_coef_q <= digit_table[size_index];
+        word_coef_q <= word_table[size_index];
         exp_bits_q <= exp_bits_i;
-        width_q <= 3'(width);
         digits_q <= digits;
         exponent_load_q <= exponent_load;
         unique case (opcode_i)
-          OP_RSA_MODEXP: base_q <= ModexpTable[size_index];
+          OP_RSA_MODEXP: base_q <= modexp_table[window_width][size_index];
           OP_RSA_MR_ROUND: base_q <= WitnessTable[size_index];
           OP_RSA_CRT_SIGN: base_q <= SignTable[size_index];
           OP_RSA_IMPORT: base_q <= ImportTable[size_index];
@@ -154,16 +215,12 @@ module srg_qmgr_cost
     end
   end
 
-  // EXPONENT TERMS OF A MODULAR EXPONENTIATION
-  // table build ((2^width - 2) steps), digit handling and one product per exponent bit
+  // EXPONENT TERMS
   cost_t modexp_extra;
 
   always_comb begin
-    cost_t table_build;
-    table_build = (cost_t'(step_q) << width_q) - (cost_t'(step_q) << 1);
-    modexp_extra = cost_t'(exponent_load_q) + table_build + cost_t'(digits_q) * 5
-        + cost_t'(exp_bits_q) * (cost_t'(product_q) + 1'b1)
-        + cost_t'(digits_q) * cost_t'(product_q);
+    modexp_extra = cost_t'(exp_bits_q) * cost_t'(bit_coef_q) + cost_t'(digits_q) *
+        cost_t'(digit_coef_q) + cost_t'(exponent_load_q) * cost_t'(word_coef_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -14,6 +14,7 @@ package srg_qmgr_pkg;
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned CPL_BYTES = 16;
   localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned MAX_BURST_BEATS = 16;  // INCR bursts, reads and writes
 
   localparam logic [2:0] AXI_SIZE_8B = 3'd3;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;

@@ -55,6 +55,7 @@ module srg_qmgr_stage
   localparam int unsigned StageRamDepth = NumParts * STAGE_WORDS;
   localparam int unsigned StageRamAddrW = $clog2(StageRamDepth);
   localparam int unsigned OrderW = $clog2(JOB_SLOTS + 1);
+  localparam int unsigned OutstandingW = $clog2(READ_IDS + 1);  // bursts of one job in flight
 
   typedef struct packed {
     axi_addr_t src0;
@@ -81,7 +82,7 @@ module srg_qmgr_stage
   // PER JOB STATE
   words_t      [    NumParts-1:0][JOB_SLOTS-1:0]      words_q;
   stage_addr_t [    NumParts-1:0][JOB_SLOTS-1:0]      base_q;
-  logic        [    NumParts-1:0][JOB_SLOTS-1:0][2:0] outstanding_q;
+  logic        [    NumParts-1:0][JOB_SLOTS-1:0][OutstandingW-1:0] outstanding_q;
   logic        [    NumParts-1:0][JOB_SLOTS-1:0]      issued_q;
   status_e     [    NumParts-1:0][JOB_SLOTS-1:0]      status_q;
 
@@ -205,6 +206,7 @@ module srg_qmgr_stage
     cur_addr = src_addr_q[src_q];
     cur_words = src_words_q[src_q];
     to_boundary = 10'((13'(PAGE_BYTES) - 13'(cur_addr[11:0])) >> 3);
+    if (to_boundary > 10'(MAX_BURST_BEATS)) to_boundary = 10'(MAX_BURST_BEATS);
     beats = (10'(cur_words) < to_boundary) ? cur_words : words_t'(to_boundary);
     burst_last = cur_addr + (axi_addr_t'(beats) << 3) - 1'b1;
     src_empty = (cur_words == '0);
@@ -321,7 +323,7 @@ module srg_qmgr_stage
             issued_q[p][j] <= 1'b0;
             status_q[p][j] <= ST_OK;
           end else begin
-            outstanding_q[p][j] <= outstanding_q[p][j] + 3'(inc) - 3'(dec);
+            outstanding_q[p][j] <= outstanding_q[p][j] + OutstandingW'(inc) - OutstandingW'(dec);
             if (job_issued && part_q == part_id_t'(p) && job_q == job_idx_t'(j)) begin
               issued_q[p][j] <= 1'b1;
               if (window_fail && status_q[p][j] == ST_OK) status_q[p][j] <= ST_WINDOW;

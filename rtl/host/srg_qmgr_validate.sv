@@ -10,6 +10,8 @@ module srg_qmgr_validate
 
     input logic [CFG.num_partitions-1:0] part_reset_i,
 
+    input window_t [CFG.num_partitions-1:0][CFG.num_windows-1:0] windows_i,
+
     // DESCRIPTOR WORDS
     // verilator lint_off UNUSEDSIGNAL
     // Descriptor beats carry no staging address.
@@ -69,7 +71,10 @@ module srg_qmgr_validate
   words_t                      src2_words_q;
   words_t                      dst0_words_q;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // No operation of this release uses dst1, so its address is ignored.
   desc_t                       desc;
+  // verilator lint_on UNUSEDSIGNAL
   assign desc = desc_t'(words_q);
 
   // DESCRIPTOR BUFFER
@@ -174,20 +179,60 @@ module srg_qmgr_validate
     bad_field = (desc.flags[7:1] != '0) || (desc.reserved0a != '0) || (desc.reserved0b != '0)
         || (desc.reserved1 != '0) || (desc.reserved7 != '0) || (desc.src0_pad != '0)
         || (desc.src1_pad != '0) || (desc.src2_pad != '0) || (desc.dst0_pad != '0)
-        || (desc.dst1_pad != '0) || (desc.curve != CURVE_NONE) || (desc.dst1 != '0)
-        || (!op_modexp && desc.exp_bits != '0)
-        || (!uses_src0 && desc.src0 != '0) || (!uses_src1 && desc.src1 != '0)
-        || (!uses_src2 && desc.src2 != '0) || (!uses_dst0 && desc.dst0 != '0)
-        || (desc.src0[2:0] != '0) || (desc.src1[2:0] != '0) || (desc.src2[2:0] != '0)
-        || (desc.dst0[2:0] != '0) || (op_modexp && !desc.flags[FLAG_PUBLIC]);
+        || (desc.dst1_pad != '0) || (desc.curve != CURVE_NONE)
+        || (uses_src0 && desc.src0[2:0] != '0) || (uses_src1 && desc.src1[2:0] != '0)
+        || (uses_src2 && desc.src2[2:0] != '0) || (uses_dst0 && desc.dst0[2:0] != '0)
+        || (op_modexp && !desc.flags[FLAG_PUBLIC]);
 
-    bad_size = !op_zeroize && ((desc.size_bits[5:0] != '0) || (32'(desc.size_bits) < MinRsaBits)
+    // unused address fields are ignored, and so is the size of a zeroize
+    bad_size = (!op_modexp && desc.exp_bits != '0)
+        || (!op_zeroize && ((desc.size_bits[5:0] != '0) || (32'(desc.size_bits) < MinRsaBits)
         || (32'(desc.size_bits) > CFG.max_operand_bits)
         || (op_modexp && (desc.exp_bits < 2 || desc.exp_bits > desc.size_bits))
-        || (32'(stage_words) > STAGE_WORDS));
+        || (32'(stage_words) > STAGE_WORDS)));
 
     bad_slot = op_keyed && (32'(desc.key_slot) >= CFG.num_key_slots);
   end
+
+  // WINDOW CHECKS
+  // Every operand and result range is checked whole here, so that a job whose bursts would leave
+  // the windows never reaches a core. The writer checks again because windows may change later.
+  localparam int unsigned Ranges = 4;
+
+  axi_addr_t [Ranges-1:0] range_first;
+  axi_addr_t [Ranges-1:0] range_last;
+  logic      [Ranges-1:0] range_used;
+  logic      [Ranges-1:0] range_write;
+  logic      [Ranges-1:0] range_ok;
+  logic                   window_ok;
+
+  always_comb begin
+    range_first = '{desc.dst0, desc.src2, desc.src1, desc.src0};
+    range_last[0] = desc.src0 + (axi_addr_t'(src0_words) << 3) - 1'b1;
+    range_last[1] = desc.src1 + (axi_addr_t'(src1_words) << 3) - 1'b1;
+    range_last[2] = desc.src2 + (axi_addr_t'(src2_words) << 3) - 1'b1;
+    range_last[3] = desc.dst0 + (axi_addr_t'(dst0_words) << 3) - 1'b1;
+    range_used = {dst0_words != '0, src2_words != '0, src1_words != '0, src0_words != '0};
+    range_write = 4'b1000;
+  end
+
+  for (genvar r = 0; r < Ranges; r++) begin : g_range
+    logic allowed;
+
+    srg_qmgr_window #(
+        .NUM_WINDOWS(CFG.num_windows)
+    ) u_window (
+        .windows_i(windows_i[part_q]),
+        .first_i  (range_first[r]),
+        .last_i   (range_last[r]),
+        .write_i  (range_write[r]),
+        .allowed_o(allowed)
+    );
+
+    assign range_ok[r] = allowed || !range_used[r];
+  end
+
+  assign window_ok = &range_ok;
 
   status_e check_status;
 
@@ -198,6 +243,7 @@ module srg_qmgr_validate
     else if (bad_field) check_status = ST_BAD_FIELD;
     else if (bad_size) check_status = ST_BAD_SIZE;
     else if (bad_slot) check_status = ST_KEY_SLOT;
+    else if (!op_keyed && !window_ok) check_status = ST_WINDOW;
     else check_status = ST_OK;
   end
 
@@ -227,6 +273,7 @@ module srg_qmgr_validate
     end else if (!key_usable) begin
       key_status = ST_KEY_SLOT;
     end
+    if (key_status == ST_OK && !window_ok) key_status = ST_WINDOW;
   end
 
   // COST

@@ -232,6 +232,7 @@ module srg_qmgr_writer
 
   always_comb begin
     to_boundary = 10'((13'(PAGE_BYTES) - 13'(data_addr_q[11:0])) >> 3);
+    if (to_boundary > 10'(MAX_BURST_BEATS)) to_boundary = 10'(MAX_BURST_BEATS);
     beats = (10'(data_words_q) < to_boundary) ? data_words_q : words_t'(to_boundary);
     data_last = data_addr_q + (axi_addr_t'(beats) << 3) - 1'b1;
   end
@@ -357,7 +358,8 @@ module srg_qmgr_writer
   cpl_t                          cur_record;
 
   assign head_cmd = cmd_q[0];
-  assign head_dropped = !head_cmd.cpl && part_reset_i[PartW'(head_cmd.part)];
+  // A queued record of a partition in reset is dropped like its result bursts.
+  assign head_dropped = part_reset_i[PartW'(head_cmd.part)];
   assign engine_start = (engine_q == E_IDLE) && (cmd_count_q != '0) && !head_dropped
       && (bcount_q < 3'(BDepth));
   assign engine_drop = (engine_q == E_IDLE) && (cmd_count_q != '0) && head_dropped;
@@ -638,11 +640,16 @@ module srg_qmgr_writer
       for (int i = 0; i < Entries; i++) begin
         logic dropped_burst;
         logic answered_burst;
-        dropped_burst  = engine_drop && head_cmd.idx == entry_idx_t'(i);
+        dropped_burst  = engine_drop && !head_cmd.cpl && head_cmd.idx == entry_idx_t'(i);
         answered_burst = b_fire && !b_head.cpl && b_head.idx == entry_idx_t'(i);
         if (dropped_burst || answered_burst) begin
           entry_q[i].done <= entry_q[i].done + 3'(dropped_burst) + 3'(answered_burst);
         end
+      end
+
+      if (engine_drop && head_cmd.cpl) begin
+        entry_q[head_cmd.idx].cpl_done <= 1'b1;
+        entry_q[head_cmd.idx].dropped  <= 1'b1;
       end
 
       // write responses, in issue order
