@@ -72,6 +72,7 @@ the cost functions and were not measured end to end.
 | RSA-2048 CRT signatures per second, four cores | at least 700 | 747 (computed: 513,577 core-cycles each) | `doc/cost.rst` |
 | Shares for weights 1:2:4:8 | within 5% | 0.0664, 0.1342, 0.2660, 0.5334 over 1M cycles with stub cores | `make test-sched` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions | `make formal-sched` (outside CI) |
+| RSA end to end through `srg_top` | every accepted descriptor completes once, as the model predicts | modular exponentiation, Miller-Rabin, key import and CRT signatures at 512 and 1,024 bits on several partitions with every core busy, errors, overflow FIFO, global and partition resets: 16 tests pass | `make test-top` |
 
 ## Known issues
 
@@ -83,6 +84,12 @@ the cost functions and were not measured end to end.
   use count only after a 16-cycle window in which the validator must have reported its accept.
 - Output slots are not zeroed between jobs. The queue manager reads only the words of the
   current result.
+- The top-level testbench checks charges only as bounds and as equality across private jobs of
+  one size, because the cycles a job held a core are not visible at the ports. Its line coverage
+  (Verilator, testbench included) is 58%.
+- Validation requires each buffer to lie whole in one window, which is stricter than the
+  per-burst rule for a buffer that spans two adjacent windows. The completion ring's window is
+  checked only when a record is written.
 - The performance targets at 96 MHz with four partitions (700 RSA-2048 signatures a second,
   fairness over 3 million cycles with the real job mix, the light-load bound at the top level)
   are not yet measured end to end. The fairness and light-load figures come from the scheduler's
