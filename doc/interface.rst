@@ -542,6 +542,11 @@ the priority above. If either half ends early, the other is cancelled if it has 
 job completes once, when neither half is pending or running. Two halves that use the same key and
 prime never run at the same time, because each updates the prime's blinding pair.
 
+Key generation is not in this release. When it is built, each partition keeps its own
+key-generation context, and the Miller-Rabin and inversion steps of one context run as sub-jobs of
+its partition in the scheduler's order, so one tenant's long RSA key generation never holds
+another tenant's request. ECC key generation runs as an ordinary core job.
+
 Charging
 ~~~~~~~~
 
