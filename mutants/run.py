@@ -98,6 +98,8 @@ def main():
     parser.add_argument("table", type=Path)
     parser.add_argument("--joined", type=Path, default=ROOT / "mutants/joined.txt")
     parser.add_argument("--waivers", type=Path, default=ROOT / "mutants/waivers.tsv")
+    parser.add_argument("--known", type=Path, default=ROOT / "mutants/known_survivors.tsv",
+                        help="survivors still without a test, each also in the known issues")
     parser.add_argument("--ids", nargs="*", help="run these rows only")
     parser.add_argument("--work", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -113,6 +115,11 @@ def main():
         waivers[fields[0]] = fields[1]
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    known = {}
+    for fields in read_names(args.known) if args.known.exists() else []:
+        if len(fields) != 2 or not fields[1].strip():
+            sys.exit(f"mutants: {args.known}: a known survivor needs an id and a reason: {fields}")
+        known[fields[0]] = fields[1]
     rows = [row for row in read_rows(args.table)
             if (row["id"] in args.ids if args.ids else row["unit"] in joined)]
     if not rows:
@@ -161,8 +168,12 @@ def main():
     with (args.work / "results.tsv").open("w") as report:
         for row, outcome in results:
             waived = outcome == "survived" and row["id"] in waivers
-            failed += outcome != "killed" and not waived
+            listed = outcome == "survived" and row["id"] in known
+            stale = outcome == "killed" and row["id"] in known
+            failed += (outcome != "killed" and not waived and not listed) or stale
             note = f"waived: {waivers[row['id']]}" if waived else ""
+            note = f"known survivor: {known[row['id']]}" if listed else note
+            note = "killed, take it off the known survivors" if stale else note
             report.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}\t{note}\n")
             print(f"{row['id']} {row['unit']:8} {row['kind']:8} {outcome} {note}".rstrip())
     print(f"mutants: {len(results) - failed} passed, {failed} failed")

@@ -1404,7 +1404,7 @@ module tb_qmgr
     $display("qmgr: %0d jobs run on cores, up to %0d reads outstanding", jobs_run,
              max_outstanding_reads);
     if (errors == 0) $display("qmgr: PASS");
-    else $display("qmgr: FAIL with %0d errors", errors);
+    else $error("qmgr: FAIL with %0d errors", errors);
     $finish;
   end
 

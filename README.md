@@ -101,8 +101,11 @@ the cost functions and were not measured end to end.
 - Timing margins by the synthesis estimate are thin on the sequencer's program table (0.16 ns),
   the queue manager (0.15 ns) and the register file (0.04 ns). The full four-core design has
   not been synthesized (`make synth`), and the layout (`make pnr`) has not been run.
-- Line and branch coverage, the formal proofs of the queue manager and key store, and the
-  mutants of the core, scheduler and guard do not yet run in CI.
+- Five mutants survive their unit tests and still need directed tests (M002, M012 and M030 in
+  the key store, M020 in the scheduler, M024 in the queue manager). They are listed with what the
+  test misses in `mutants/known_survivors.tsv`, and `make mutants` reports them without failing.
+- Line and branch coverage and the formal proofs do not yet run in CI. The scheduler's proofs run
+  with `make formal-sched`, and the queue manager's and key store's proofs are not written yet.
 - The parameter extremes are linted and elaborated, but only some tests run at them (the
   multiplier at 2, 3, 5 and 8 PEs, the queue manager at the layout and minimum builds, the
   top-level tests at two cores and four partitions with 2,048-bit operands and at the default).
