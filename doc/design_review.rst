@@ -86,7 +86,7 @@ this release.
      - A slot stays allocated until its bursts have their write responses, and beats after a reset
        go out with ``WSTRB`` zero.
      - ``test-qmgr`` (partition reset with ``WREADY`` low in mid-burst); ``test-guard`` (slot held
-       until its release)
+       until its release); ``test-top`` (``part_reset``, ``part_reset_crt``)
    * - 12
      - An entropy failure after dispatch leaves a job without its nonce.
      - serious

@@ -43,8 +43,8 @@ per-slot ownership. The target is the IHP SG13G2 process at 96 MHz.
 - Cores with a scalable word-serial Montgomery multiplier (32-bit digits, 2 to 8 processing
   elements, three-stage bulk multipliers, a single-cycle quotient unit, the final subtraction
   fused into the last pass), a word-serial ALU, and a microprogrammed RSA sequencer.
-- RSA operations: public modular exponentiation with the k-ary window of the lead paper's
-  Table 3, Miller-Rabin rounds with early exit on public jobs only, RSA key import with
+- RSA operations: public modular exponentiation with the k-ary window of "Modular Exponentiation
+  by 2^k-Numeral System" (Table 3), Miller-Rabin rounds with early exit on public jobs only, RSA key import with
   validation, and constant-time RSA-CRT signatures with exponent and message blinding, Garner
   recombination and verify-after-sign.
 - Key store of 512 slots of 512 bits on a five-cycle frame, with per-slot ownership, zeroization
