@@ -289,29 +289,45 @@ it unless the status is ``OK``.
        above.
    * - 0x05
      - ``RSA_KEYGEN``
-     - not in this release: completes with ``UNSUPPORTED``
+     - ``key_slot`` first slot of the record to write, ``size_bits`` the modulus size, ``src0`` e
+       (one word, odd, 3 <= e < 2^32). ``dst0`` receives N (``n`` bits). The record is written as
+       for an import. Not in this release: completes with ``UNSUPPORTED``.
    * - 0x10
      - ``ECDSA_SIGN``
-     - not in this release: completes with ``UNSUPPORTED``
+     - ``key_slot`` an ECC record of ``curve``, ``src0`` the hash (the curve's size, taken as an
+       integer and truncated as in FIPS 186-5). ``dst0`` receives r and ``dst1`` receives s. Not in
+       this release: completes with ``UNSUPPORTED``.
    * - 0x11
      - ``ECDSA_VERIFY``
-     - not in this release: completes with ``UNSUPPORTED``
+     - ``curve``, ``src0`` the hash, ``src1`` the public key (x then y), ``src2`` the signature (r
+       then s). No result buffer; the result code is 1 for a valid signature. Not in this release:
+       completes with ``UNSUPPORTED``.
    * - 0x12
      - ``ECDH``
-     - not in this release: completes with ``UNSUPPORTED``
+     - ``key_slot`` an ECC record of ``curve``, ``src0`` the peer's point (x then y). ``dst0``
+       receives the x coordinate of the shared point. Not in this release: completes with
+       ``UNSUPPORTED``.
    * - 0x13
      - ``X25519``
-     - not in this release: completes with ``UNSUPPORTED``
+     - ``key_slot`` an X25519 record, ``src0`` the peer's u coordinate (256 bits). ``dst0``
+       receives the shared u coordinate. Not in this release: completes with ``UNSUPPORTED``.
    * - 0x14
      - ``ECC_KEYGEN``
-     - not in this release: completes with ``UNSUPPORTED``
+     - ``key_slot`` first slot of the record to write, ``curve``. ``dst0`` receives the public key
+       (x then y, or u for X25519). Not in this release: completes with ``UNSUPPORTED``.
    * - 0x15
      - ``ECC_IMPORT``
-     - not in this release: completes with ``UNSUPPORTED``
+     - ``key_slot`` first slot of the record to write, ``curve``, ``src0`` the private scalar d
+       (1 <= d < n, or a 32-byte X25519 scalar). Not in this release: completes with
+       ``UNSUPPORTED``.
    * - 0x20
      - ``KEY_ZEROIZE``
      - ``key_slot`` first slot of a record owned by the partition. Every slot of the record is
        written to zero and read back, and the record's valid bit is cleared. No core is used.
+
+Curves (``curve`` field): 0x01 P-256, 0x02 P-384, 0x03 P-521, 0x04 X25519. An ECC operand of a
+curve of ``b`` bits occupies ``ceil(b / 64)`` words, and a point is its x coordinate followed by its
+y coordinate.
 
 Any other opcode completes with ``BAD_OPCODE``.
 
@@ -497,6 +513,15 @@ For a modulus of ``n`` bits, let ``H`` = ceil(n / 1024) slots (a half-size field
      - blinding pairs (r^e, r^-1) in Montgomery form, updated by every signature
 
 The record is 1 + 11 H + 2 F slots: 14 at 512 bits, 16 at 1,024, 31 at 2,048 and 61 at 4,096.
+
+ECC key record
+~~~~~~~~~~~~~~
+
+An ECC record (a later release) is a header slot (word 0: bits 7:0 type, 2 for P-256, 3 for P-384,
+4 for P-521 and 5 for X25519, bits 23:8 the curve size in bits; word 1: record length in slots)
+followed by the private scalar d and the public point (x then y back to back, or u for X25519),
+each field starting on a slot boundary. The record is 3 slots for P-256 and X25519, 4 for P-384
+and 6 for P-521.
 
 Import validation: p and q are both exactly ``n/2`` bits, N is exactly ``n`` bits and equals p q, e
 is odd with 3 <= e < 2^32. A key that fails completes with ``KEY_INVALID``, leaves no valid record,
