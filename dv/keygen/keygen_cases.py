@@ -79,8 +79,8 @@ def drawn(value, bits):
     return list(reversed(words_of(value, (bits + 63) // 64)))
 
 
-def rsa_stream(rng, bits, exponent):
-    """Candidates for one RSA generation and the p and q it must keep."""
+def rsa_stream(rng, bits, exponent, q_above):
+    """Candidates for one RSA generation and the p and q fields it must end with."""
     half = bits // 2
     stream = []
 
@@ -103,8 +103,8 @@ def rsa_stream(rng, bits, exponent):
     p = prime_where(rng, half, lambda value: gcd(value - 1, exponent) == 1)
     stream.append(p)
 
-    # q: a multiple of the largest small prime, a prime too close below p, a prime above p, then
-    # the prime, which the key generator keeps below p
+    # q: a multiple of the largest small prime, a prime too close below p, then the prime, on the
+    # side of p asked for. The record keeps the larger prime in its p field.
     small = shaped(rng, half)
     while small % 251:
         small = shaped(rng, half)
@@ -113,26 +113,42 @@ def rsa_stream(rng, bits, exponent):
     while not (probable_prime(close) and gcd(close - 1, exponent) == 1):
         close -= 2
     stream.append(close)
-    stream.append(prime_where(rng, half, lambda value: gcd(value - 1, exponent) == 1
-                              and value - p > 2 ** (half - 100)))
     q = prime_where(rng, half, lambda value: gcd(value - 1, exponent) == 1
-                    and p - value > 2 ** (half - 100))
+                    and abs(value - p) > 2 ** (half - 100) and (value > p) == q_above)
     stream.append(q)
 
     words = []
     for value in stream:
         words += drawn(value, half)
-    return words, p, q
+    return words, max(p, q), min(p, q)
+
+
+def low_p_stream(bits, exponent):
+    """The smallest prime of the candidate shape with gcd(p - 1, e) = 1, as the first candidate.
+
+    Nearly every q drawn after it lies above it."""
+    half = bits // 2
+    p = (3 << (half - 2)) | 1
+    while not (probable_prime(p) and gcd(p - 1, exponent) == 1):
+        p += 2
+    return drawn(p, half), p
 
 
 def write_cases(directory, seed):
     rng = random.Random(seed)
-    for name, bits, exponent in (("rsa_e65537", 512, 65537), ("rsa_e3", 512, 3)):
-        words, p, q = rsa_stream(rng, bits, exponent)
+    for name, bits, exponent, q_above in (("rsa_e65537", 512, 65537, True),
+                                          ("rsa_e3", 512, 3, False)):
+        words, p, q = rsa_stream(rng, bits, exponent, q_above)
         with open(f"{directory}/{name}.hex", "w") as stream:
             stream.writelines(f"{word:016x}\n" for word in words)
         with open(f"{directory}/{name}.expect", "w") as stream:
             stream.write(f"{p:x}\n{q:x}\n")
+
+    words, low = low_p_stream(512, 65537)
+    with open(f"{directory}/rsa_low_p.hex", "w") as stream:
+        stream.writelines(f"{word:016x}\n" for word in words)
+    with open(f"{directory}/rsa_low_p.expect", "w") as stream:
+        stream.write(f"{low:x}\n")
 
     # P-256: a scalar at or above n, a zero scalar, then a good one
     order = 0xFFFFFFFF00000000FFFFFFFFFFFFFFFFBCE6FAADA7179E84F3B9CAC2FC632551
@@ -159,19 +175,19 @@ def rsa_check(fields, errors):
         need(prime >> (half - 2) == 3, f"{label} lacks its top two bits")
         need(probable_prime(prime), f"{label} is composite")
         need(gcd(exponent, prime - 1) == 1, f"gcd(e, {label} - 1) is not 1")
-    need(abs(p - q) > 2 ** (half - 100), "|p - q| is not above 2^(n/2 - 100)")
+    need(p - q > 2 ** (half - 100), "p - q is not above 2^(n/2 - 100)")
     need(modulus == p * q, "N is not p q")
     need(modulus.bit_length() == bits, "N is not exactly n bits")
     need(result == modulus, "the completion's result is not N")
     need(exponent * dp % (p - 1) == 1, "e dp is not 1 mod p - 1")
     need(exponent * dq % (q - 1) == 1, "e dq is not 1 mod q - 1")
     need(qinv * q % p == 1, "qinv q is not 1 mod p")
+    need(d == 0, "the d field is not zero")
     lcm = (p - 1) * (q - 1) // gcd(p - 1, q - 1)
-    need(exponent * d % lcm == 1, "e d is not 1 mod lcm(p - 1, q - 1)")
-    need(d < modulus, "d is not below N")
     public = rsa.RSAPublicNumbers(exponent, modulus)
     try:
-        rsa.RSAPrivateNumbers(p, q, d, dp, dq, qinv, public).private_key()
+        private = pow(exponent, -1, lcm)
+        rsa.RSAPrivateNumbers(p, q, private, dp, dq, qinv, public).private_key()
     except ValueError as error:
         errors.append(f"{name}: cryptography refuses the key: {error}")
 

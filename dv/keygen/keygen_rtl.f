@@ -1,5 +1,4 @@
 rtl/keygen/srg_keygen_exec_pkg.sv
 rtl/keygen/srg_keygen_sieve.sv
-rtl/keygen/srg_keygen_product.sv
 rtl/keygen/srg_keygen_exec.sv
 rtl/keygen/srg_keygen.sv

@@ -18,7 +18,7 @@ $(KEYGEN_BUILD)/keygen.f: FORCE
 	@for list in dv/keygen/keygen_base.f $(KEYGEN_DIVSTEP) dv/keygen/keygen_rtl.f; do \
 	  test -f $$list || { echo "$$list is missing" >&2; exit 1; }; done
 	@{ echo +incdir+dv/keygen; cat dv/keygen/keygen_base.f $(KEYGEN_DIVSTEP) dv/keygen/keygen_rtl.f; \
-	  echo dv/keygen/tb_keygen.sv; } | awk '!seen[$$0]++' > $@
+	  echo dv/keygen/kg_monitor.sv; echo dv/keygen/tb_keygen.sv; } | awk '!seen[$$0]++' > $@
 
 $(KEYGEN_ECC).so: dv/keygen/kg_ecc.c
 	@mkdir -p $(@D)

@@ -166,13 +166,16 @@ module tb_keygen;
   endfunction
 
   // ENTROPY MODEL
-  // Words from a directed stream first, then from the seed.
+  // Words from a directed stream first, then from the seed. With entropy_gap set, a word comes
+  // every entropy_gap cycles and stays offered until it is taken, as from the entropy FIFO.
   host_word_t entropy_queue[$];
   logic entropy_latch;
   int entropy_taken = 0;
+  int entropy_gap = 0;
+  logic entropy_armed = 1'b0;
 
   assign entropy_fail  = entropy_latch;
-  assign entropy_valid = rst_n && !entropy_latch;
+  assign entropy_valid = rst_n && !entropy_latch && (entropy_gap == 0 || entropy_armed);
   assign entropy_word  = entropy_queue.size() != 0 ? entropy_queue[0] : '0;
 
   always @(posedge clk) begin
@@ -182,6 +185,26 @@ module tb_keygen;
     if (rst_n && entropy_valid && entropy_ready) begin
       void'(entropy_queue.pop_front());
       entropy_taken++;
+      entropy_armed <= 1'b0;
+    end else if (entropy_gap != 0 && cycle % longint'(entropy_gap) == 0) begin
+      entropy_armed <= 1'b1;
+    end
+  end
+
+  // A draw never holds the executor while the FIFO is empty: it takes the words there are and
+  // yields, so the executor sits at most one cycle in a draw's take without a word.
+  int draw_yields = 0;
+  int take_idle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_exec.state_q.name() == "EX_DRAW_TAKE" && !entropy_valid && !entropy_fail) begin
+        take_idle++;
+        if (take_idle > 1) fail("the executor waits for entropy in a draw");
+      end else begin
+        take_idle = 0;
+      end
+      if (u_dut.exec_done && u_dut.exec_outcome == OUT_YIELD) draw_yields++;
     end
   end
 
@@ -687,6 +710,8 @@ module tb_keygen;
     if (only == "" || only == "rsa_e3") test_rsa_e3();
     if (only == "" || only == "ecc") test_ecc();
     if (only == "" || only == "two_partitions") test_two_partitions();
+    if (only == "" || only == "low_p") test_low_p();
+    if (only == "" || only == "slow_entropy") test_slow_entropy();
     if (only == "" || only == "part_reset") test_part_reset();
     if (only == "" || only == "entropy_fail") test_entropy_fail();
     if (only == "" || only == "not_owned") test_not_owned();

@@ -17,9 +17,9 @@ task automatic rsa_directed(string name, int part, int slot, logic [31:0] expone
   if (record.data_words != 8 || record.data != modulus) begin
     fail($sformatf("%s: result is not the N field", name));
   end
-  if (entropy_taken - taken_before != 32) begin
+  if (entropy_taken - taken_before != 28) begin
     fail($sformatf(
-         "%s: %0d entropy words taken, the stream has 32", name, entropy_taken - taken_before));
+         "%s: %0d entropy words taken, the stream has 28", name, entropy_taken - taken_before));
   end
   // one composite caught by its first round, seven rounds for p and for q, then the preparation
   if (sub_seen[part] != 16) begin
@@ -110,6 +110,56 @@ task automatic test_two_partitions();
     fail("two_partitions: a record was not installed once");
   end
   finish_test("two_partitions", errors_at_start);
+endtask
+
+// p is the smallest prime of the candidate shape, so nearly every q lies above it. The q is kept
+// on either side of p and the two are exchanged afterwards, so the generation ends after the usual
+// number of candidates.
+task automatic test_low_p();
+  int errors_at_start;
+  completion_t record;
+  big_t low;
+  errors_at_start = errors;
+  assign_slots(220, 14, 2);
+  load_stream("rsa_low_p");
+  low = expected_value("rsa_low_p", 0);
+  request(2, OP_RSA_KEYGEN, 512, CURVE_NONE, 220, 32'd65537);
+  wait_completion(2, record, 2_000_000);
+  check_done("low_p", 2, record, ST_OK);
+  wait_free(2);
+  if (read_field(222, 4) != low) begin
+    fail($sformatf("low_p: q field %h, expected the low prime %h", read_field(222, 4), low));
+  end
+  dump_rsa(2, 220, 512, record);
+  finish_test("low_p", errors_at_start);
+endtask
+
+// Words come one every 40 cycles while RSA-512 and P-256 generations draw on two partitions. A
+// draw takes what the FIFO holds and yields to the other context.
+task automatic test_slow_entropy();
+  int errors_at_start;
+  int yields_before;
+  completion_t first;
+  completion_t second;
+  errors_at_start = errors;
+  yields_before = draw_yields;
+  entropy_gap = 40;
+  assign_slots(240, 14, 3);
+  assign_slots(260, 3, 4);
+  request(3, OP_RSA_KEYGEN, 512, CURVE_NONE, 240, 32'd65537);
+  request(4, OP_ECC_KEYGEN, 256, CURVE_P256, 260, '0);
+  wait_completion(4, second, 400_000);
+  check_done("slow_entropy P-256", 4, second, ST_OK);
+  wait_completion(3, first, 8_000_000);
+  check_done("slow_entropy RSA-512", 3, first, ST_OK);
+  wait_free(3);
+  wait_free(4);
+  entropy_gap = 0;
+  if (draw_yields == yields_before) fail("slow_entropy: no draw yielded");
+  $display("tb_keygen: slow_entropy: %0d draws yielded", draw_yields - yields_before);
+  dump_rsa(3, 240, 512, first);
+  dump_ecc(4, 260, CURVE_P256, second);
+  finish_test("slow_entropy", errors_at_start);
 endtask
 
 // A reset of partition 6 while its RSA generation runs; partition 7's generation completes.

@@ -188,7 +188,4 @@ test-top-keygen: test-top-tlm test-top-tlm-keygen $(addprefix test-top-small-,$(
 
 test-top-keygen-full: test-top-keygen $(addprefix test-top-small-,$(TOP_TESTS_KEYGEN_LONG) keygen_smoke)
 
-# The second list finds the generation that never completes, listed in the known issues.
-TOP_TESTS_KEYGEN_FAULTS := kg_rsa_e65537 kg_part_reset
-test-top: $(addprefix test-top-small-,$(filter-out $(TOP_TESTS_KEYGEN_FAULTS),$(TOP_TESTS_KEYGEN)))
-TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KEYGEN_FAULTS))
+test-top: $(addprefix test-top-small-,$(TOP_TESTS_KEYGEN))

@@ -93,6 +93,8 @@ module srg_keygen
     logic [31:0] exponent;
     kg_step_e step;
     logic prime;
+    logic swap;  // q came out above p
+    kg_draw_t draw;  // progress of a draw that waits for entropy
     logic [3:0] rounds;  // rounds passed by the current candidate
     status_e status;
     cost_t carried;
@@ -101,8 +103,8 @@ module srg_keygen
   context_t [NumParts-1:0] context_q;
 
   function automatic logic exec_step(kg_step_e step);
-    return step inside {STEP_CLEAR, STEP_DRAW, STEP_SIEVE, STEP_INVERT, STEP_EXACT, STEP_QINV,
-                        STEP_PHI, STEP_PHI_MOD, STEP_D_INVERT, STEP_D_EXACT, STEP_HEADER, STEP_ZERO};
+    return step inside {STEP_CLEAR, STEP_DRAW, STEP_SIEVE, STEP_INVERT, STEP_EXACT, STEP_SWAP,
+                        STEP_QINV, STEP_HEADER, STEP_ZERO};
   endfunction
 
   function automatic logic issue_step(kg_step_e step);
@@ -126,7 +128,8 @@ module srg_keygen
   endfunction
 
   // STEP EXECUTOR
-  // Contexts take turns in ring order, one step each.
+  // Contexts take turns in ring order, one step each. A draw is offered only while the entropy
+  // FIFO has a word (or the health latch is set), so no step waits for entropy.
   logic        [NumParts-1:0] exec_want;
   logic                       exec_start;
   logic        [   PartW-1:0] exec_pick;
@@ -136,11 +139,14 @@ module srg_keygen
   logic                       exec_busy;
   logic                       exec_done;
   kg_outcome_e                exec_outcome;
+  logic                       exec_above;
+  kg_draw_t                   exec_draw;
 
   for (genvar part = 0; part < NumParts; part++) begin : g_exec_want
     assign exec_want[part] = context_q[part].active && exec_step(
         context_q[part].step
-    ) && !context_q[part].out && !(context_q[part].reset && context_q[part].step != STEP_ZERO);
+    ) && !context_q[part].out && !(context_q[part].reset && context_q[part].step != STEP_ZERO) &&
+        (context_q[part].step != STEP_DRAW || entropy_valid_i || entropy_fail_i);
   end
 
   assign exec_start = !exec_busy && exec_want != '0;
@@ -160,7 +166,9 @@ module srg_keygen
         base: picked.base,
         length: picked.length,
         exponent: picked.exponent,
-        prime: picked.prime
+        prime: picked.prime,
+        swap: picked.swap,
+        draw: picked.draw
     };
   end
 
@@ -187,6 +195,8 @@ module srg_keygen
       .busy_o         (exec_busy),
       .done_o         (exec_done),
       .outcome_o      (exec_outcome),
+      .above_o        (exec_above),
+      .draw_o         (exec_draw),
       .key_req_o      (key_req_o),
       .key_gnt_i      (key_gnt_i),
       .key_rsp_i      (key_rsp_i),
@@ -342,22 +352,25 @@ module srg_keygen
         if (exec_done && exec_part_q == PartW'(part)) begin
           if (exec_outcome == OUT_NEXT || exec_outcome == OUT_FAULT) begin
             unique case (context_value.step)
-              STEP_CLEAR: context_value.step = STEP_DRAW;
-              STEP_DRAW: context_value.step = context_value.rsa ? STEP_SIEVE : STEP_FINAL;
-              STEP_SIEVE: context_value.step = STEP_INVERT;
+              STEP_CLEAR:  context_value.step = STEP_DRAW;
+              STEP_DRAW: begin
+                context_value.step = context_value.rsa ? STEP_SIEVE : STEP_FINAL;
+                context_value.draw = '0;
+              end
+              STEP_SIEVE: begin
+                context_value.step = STEP_INVERT;
+                context_value.swap = exec_above;
+              end
               STEP_INVERT: begin
                 context_value.step   = STEP_ROUNDS;
                 context_value.rounds = '0;
               end
               STEP_EXACT: begin
-                context_value.step  = context_value.prime ? STEP_QINV : STEP_DRAW;
+                context_value.step  = context_value.prime ? STEP_SWAP : STEP_DRAW;
                 context_value.prime = 1'b1;
               end
-              STEP_QINV: context_value.step = STEP_PHI;
-              STEP_PHI: context_value.step = STEP_PHI_MOD;
-              STEP_PHI_MOD: context_value.step = STEP_D_INVERT;
-              STEP_D_INVERT: context_value.step = STEP_D_EXACT;
-              STEP_D_EXACT: context_value.step = STEP_HEADER;
+              STEP_SWAP:   context_value.step = STEP_QINV;
+              STEP_QINV:   context_value.step = STEP_HEADER;
               STEP_HEADER: context_value.step = STEP_FINAL;
               default: begin
                 // zeroization done
@@ -374,6 +387,9 @@ module srg_keygen
             endcase
           end else if (exec_outcome == OUT_REJECT) begin
             context_value.step = STEP_DRAW;
+            context_value.draw = '0;
+          end else if (exec_outcome == OUT_YIELD) begin
+            context_value.draw = exec_draw;
           end else begin
             if (context_value.status == ST_OK) begin
               unique case (exec_outcome)

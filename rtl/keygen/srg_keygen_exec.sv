@@ -15,10 +15,12 @@ module srg_keygen_exec
     // step
     input  logic        start_i,
     input  kg_ticket_t  ticket_i,
-    input  logic        abort_i,   // the context's partition is in reset
+    input  logic        abort_i,    // the context's partition is in reset
     output logic        busy_o,
     output logic        done_o,
     output kg_outcome_e outcome_o,
+    output logic        above_o,    // the sieved q is above p
+    output kg_draw_t    draw_o,     // draw progress at a yield
 
     // key store, shared phase
     output key_req_t key_req_o,
@@ -52,22 +54,14 @@ module srg_keygen_exec
     EX_RELEASE,
     EX_SCRUB,
     EX_HEADER,
-    EX_PHI_ROW,
-    EX_PHI_A,
-    EX_PHI_ACC,
-    EX_PHI_MUL,
-    EX_PHI_WRITE,
-    EX_PHI_CARRY,
+    EX_SWAP_READ_A,
+    EX_SWAP_READ_B,
+    EX_SWAP_WRITE_A,
+    EX_SWAP_WRITE_B,
     EX_ZERO_WRITE,
     EX_ZERO_READ,
     EX_DONE
   } state_e;
-
-  typedef enum logic [1:0] {
-    ORDER_EQUAL = 2'd0,
-    ORDER_BELOW = 2'd1,
-    ORDER_ABOVE = 2'd2
-  } order_e;
 
   // STEP STATE
   state_e state_q;
@@ -75,12 +69,15 @@ module srg_keygen_exec
   index_t index_q;
   logic [1:0] operand_q;
   host_word_t data_q;
+  host_word_t other_q;  // second word of an exchange
   logic issued_q;  // key access taken by the key store, response pending
   kg_outcome_e outcome_q;
   logic slot_error_q;
   logic mismatch_q;
-  order_e order_q;
+  kg_order_e order_q;
   logic nonzero_q;
+  logic above_q;
+  logic pair_q;  // exchange of dp and dq after p and q
 
   // RECORD GEOMETRY
   // Half-size fields are ceil(n / 1024) slots. A prime has ceil(n / 128) words.
@@ -94,13 +91,9 @@ module srg_keygen_exec
   slot_id_t other_slot;
   slot_id_t crt_slot;  // dp or dq, whose word 0 holds y and then e - x
   slot_id_t qinv_slot;
-  slot_id_t d_slot;
-  slot_id_t spare_slot;  // R^2 mod p, whose word 0 holds phi mod e and then e - x
+  slot_id_t swap_slot;  // p or dp, exchanged with the field after it
   index_t scalar_words;
-  index_t modulus_words;
-  logic d_path;  // a step of d rather than of dp or dq
-  slot_id_t scratch_slot;
-  slot_id_t sieve_slot;
+  index_t draw_top;
 
   assign half_slots = (ticket_q.size_bits + SIZE_W'(1023)) >> 10;
   assign prime_words = index_t'((ticket_q.size_bits + SIZE_W'(127)) >> 7);
@@ -110,13 +103,9 @@ module srg_keygen_exec
   assign other_slot = ticket_q.base + 1'b1 + (ticket_q.prime ? '0 : slot_id_t'(half_slots));
   assign crt_slot = ticket_q.base + 1'b1 + slot_id_t'(half_slots) * (ticket_q.prime ? 3 : 2);
   assign qinv_slot = ticket_q.base + 1'b1 + slot_id_t'(half_slots) * 4;
-  assign d_slot = ticket_q.base + 1'b1 + slot_id_t'(half_slots) * 5;
-  assign spare_slot = d_slot + slot_id_t'((ticket_q.size_bits + SIZE_W'(511)) >> 9) * 2;
+  assign swap_slot = ticket_q.base + 1'b1 + (pair_q ? slot_id_t'(half_slots) * 2 : '0);
   assign scalar_words = index_t'(curve_words(ticket_q.curve));
-  assign modulus_words = prime_words << 1;
-  assign d_path = ticket_q.step inside {STEP_PHI_MOD, STEP_D_INVERT, STEP_D_EXACT};
-  assign scratch_slot = d_path ? spare_slot : crt_slot;
-  assign sieve_slot = d_path ? d_slot : prime_slot;
+  assign draw_top = ticket_q.rsa ? prime_words - 1'b1 : scalar_words - 1'b1;
 
   function automatic slot_id_t slot_of(slot_id_t field, index_t index);
     return field + slot_id_t'(index >> SLOT_WORD_W);
@@ -198,17 +187,11 @@ module srg_keygen_exec
   assign p_slot = ticket_q.base + 1'b1;
   assign q_slot = ticket_q.base + 1'b1 + slot_id_t'(half_slots);
   assign operand = operand_of(
-      ticket_q,
-      operand_q,
-      p_slot,
-      q_slot,
-      (ticket_q.step == STEP_D_EXACT) ? d_slot : prime_slot,
-      scratch_slot,
-      (ticket_q.step == STEP_D_EXACT) ? modulus_words : prime_words
+      ticket_q, operand_q, p_slot, q_slot, prime_slot, crt_slot, prime_words
   );
 
   always_comb begin
-    result_slot  = scratch_slot;
+    result_slot  = crt_slot;
     result_words = index_t'(1);
     div_req      = '0;
     div_req.op   = DIV_INVERSE;
@@ -225,12 +208,6 @@ module srg_keygen_exec
         result_words = prime_words;
         div_req.bits = ticket_q.size_bits >> 1;
       end
-      STEP_D_EXACT: begin
-        result_slot  = d_slot;
-        result_words = modulus_words;
-        div_req.op   = DIV_EXACT;
-        div_req.bits = ticket_q.size_bits;
-      end
       default: ;
     endcase
   end
@@ -239,39 +216,6 @@ module srg_keygen_exec
   logic key_back;
 
   assign key_back = issued_q && key_rsp_i.valid;
-
-  // PRODUCT
-  // phi = (p - 1)(q - 1) row by row into the zeroed d field: each word of q - 1 times the words of
-  // p - 1, added to the words already there with a carry.
-  index_t     row_q;
-  logic       product_load_a;
-  logic       product_load_b;
-  logic       product_load_sum;
-  host_word_t product_word;
-  logic       product_done;
-  host_word_t product_sum;
-  host_word_t product_carry;
-
-  assign product_load_b = state_q == EX_PHI_ROW && key_back;
-  assign product_load_a = state_q == EX_PHI_A && key_back;
-  assign product_load_sum = state_q == EX_PHI_ACC && key_back;
-  assign product_word = (product_load_b && row_q == '0) || (product_load_a && index_q == '0)
-      ? {key_rsp_i.rdata[63:1], 1'b0} : key_rsp_i.rdata;
-
-  srg_keygen_product u_product (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .load_a_i(product_load_a),
-      .load_b_i(product_load_b),
-      .load_sum_i(product_load_sum),
-      .word_i(product_word),
-      .carry_take_i(state_q == EX_PHI_WRITE && key_back),
-      .carry_clear_i((start_i && ticket_i.step == STEP_PHI) || (state_q == EX_PHI_CARRY && key_back)),
-      .run_i(state_q == EX_PHI_MUL),
-      .done_o(product_done),
-      .sum_o(product_sum),
-      .carry_o(product_carry)
-  );
 
   // KEY PORT
   // One access in flight. The request stays up until the shared phase grants it, and its
@@ -310,43 +254,34 @@ module srg_keygen_exec
       end
       EX_SIEVE_READ: begin
         key_want = sieve_ready;
-        key_slot = sieve_slot;
+        key_slot = prime_slot;
       end
       EX_Y_WRITE: begin
         key_want  = 1'b1;
         key_write = 1'b1;
-        key_slot  = scratch_slot;
+        key_slot  = crt_slot;
         key_index = '0;
-        // phi mod e is one above (phi - 1) mod e, and never zero because gcd(phi, e) is 1
-        key_data  = {32'h0, d_path ? sieve_y + 32'd1 : sieve_y};
+        key_data  = {32'h0, sieve_y};
       end
-      EX_PHI_ROW: begin
-        key_want  = 1'b1;
-        key_slot  = q_slot;
-        key_index = row_q;
-      end
-      EX_PHI_A: begin
+      EX_SWAP_READ_A: begin
         key_want = 1'b1;
-        key_slot = p_slot;
+        key_slot = swap_slot;
       end
-      EX_PHI_ACC: begin
-        key_want  = 1'b1;
-        key_slot  = d_slot;
-        key_index = index_q + row_q;
+      EX_SWAP_READ_B: begin
+        key_want = 1'b1;
+        key_slot = swap_slot + slot_id_t'(half_slots);
       end
-      EX_PHI_WRITE: begin
-        key_want  = 1'b1;
-        key_write = 1'b1;
-        key_slot  = d_slot;
-        key_index = index_q + row_q;
-        key_data  = product_sum;
-      end
-      EX_PHI_CARRY: begin
+      EX_SWAP_WRITE_A: begin
         key_want  = 1'b1;
         key_write = 1'b1;
-        key_slot  = d_slot;
-        key_index = row_q + prime_words;
-        key_data  = product_carry;
+        key_slot  = swap_slot;
+        key_data  = ticket_q.swap ? other_q : data_q;
+      end
+      EX_SWAP_WRITE_B: begin
+        key_want  = 1'b1;
+        key_write = 1'b1;
+        key_slot  = swap_slot + slot_id_t'(half_slots);
+        key_data  = ticket_q.swap ? data_q : other_q;
       end
       EX_LOAD: begin
         key_want = operand.from_key;
@@ -369,13 +304,13 @@ module srg_keygen_exec
     endcase
   end
 
-  // An abort is taken between accesses of a clear, a sieve, a result, a header or a product row.
+  // An abort is taken between accesses of a clear, a sieve, a result, a header or an exchange.
   // Other states finish their access first.
   logic stoppable;
   logic stop;
 
   assign stoppable = state_q inside {EX_CLEAR, EX_SIEVE_REF, EX_SIEVE_READ, EX_RESULT_WRITE,
-                                     EX_HEADER, EX_PHI_ROW};
+                                     EX_HEADER, EX_SWAP_READ_A};
   assign stop = abort_i && stoppable && !issued_q;
 
   always_comb begin
@@ -389,8 +324,16 @@ module srg_keygen_exec
   end
 
   // STEP SEQUENCE
-  logic draw_last;
-  logic in_range;
+  logic   draw_last;
+  logic   in_range;
+  index_t draw_words;
+  index_t draw_resume;  // a draw that yielded goes on from its next word
+
+  assign draw_words = ticket_i.rsa ? index_t'((ticket_i.size_bits + SIZE_W'(127)) >> 7)
+      : index_t'(curve_words(
+      ticket_i.curve
+  ));
+  assign draw_resume = draw_words - index_t'(ticket_i.draw.words) - 1'b1;
 
   assign draw_last = index_q == '0;
   assign in_range = ticket_q.curve == CURVE_X25519 || (order_q == ORDER_BELOW && nonzero_q);
@@ -398,7 +341,7 @@ module srg_keygen_exec
                            && !abort_i;
 
   always_comb begin
-    sieve_start = start_i && (ticket_i.step == STEP_SIEVE || ticket_i.step == STEP_PHI_MOD);
+    sieve_start = start_i && ticket_i.step == STEP_SIEVE;
     sieve_clear = state_q == EX_DONE;
     sieve_ref   = state_q == EX_SIEVE_REF && key_back;
     sieve_word  = state_q == EX_SIEVE_READ && key_back;
@@ -421,13 +364,15 @@ module srg_keygen_exec
       index_q <= '0;
       operand_q <= '0;
       data_q <= '0;
+      other_q <= '0;
       issued_q <= 1'b0;
       outcome_q <= OUT_NEXT;
       slot_error_q <= 1'b0;
       mismatch_q <= 1'b0;
       order_q <= ORDER_EQUAL;
       nonzero_q <= 1'b0;
-      row_q <= '0;
+      above_q <= 1'b0;
+      pair_q <= 1'b0;
     end else begin
       if (key_req_o.valid && key_gnt_i) begin
         issued_q <= 1'b1;
@@ -450,29 +395,23 @@ module srg_keygen_exec
             data_q <= '0;
             order_q <= ORDER_EQUAL;
             nonzero_q <= 1'b0;
+            above_q <= 1'b0;
+            pair_q <= 1'b0;
             index_q <= '0;
             unique case (ticket_i.step)
               STEP_CLEAR: state_q <= EX_CLEAR;
               STEP_DRAW: begin
-                state_q <= EX_DRAW_TAKE;
-                index_q <= ticket_i.rsa ? index_t'((ticket_i.size_bits + SIZE_W'(127)) >> 7) - 1'b1
-                    : index_t'(curve_words(
-                    ticket_i.curve
-                )) - 1'b1;
+                state_q   <= EX_DRAW_TAKE;
+                index_q   <= draw_resume;
+                order_q   <= ticket_i.draw.order;
+                nonzero_q <= ticket_i.draw.nonzero;
               end
               STEP_SIEVE: begin
                 state_q <= ticket_i.prime ? EX_SIEVE_REF : EX_SIEVE_READ;
                 index_q <= index_t'((ticket_i.size_bits + SIZE_W'(127)) >> 7) - 1'b1;
               end
-              STEP_PHI_MOD: begin
-                state_q <= EX_SIEVE_READ;
-                index_q <= index_t'((ticket_i.size_bits + SIZE_W'(127)) >> 6) - 1'b1;
-              end
-              STEP_INVERT, STEP_EXACT, STEP_QINV, STEP_D_INVERT, STEP_D_EXACT: state_q <= EX_LOAD;
-              STEP_PHI: begin
-                state_q <= EX_PHI_ROW;
-                row_q   <= '0;
-              end
+              STEP_INVERT, STEP_EXACT, STEP_QINV: state_q <= EX_LOAD;
+              STEP_SWAP: state_q <= EX_SWAP_READ_A;
               STEP_HEADER: state_q <= EX_HEADER;
               STEP_ZERO: state_q <= EX_ZERO_WRITE;
               default: state_q <= EX_DONE;
@@ -520,14 +459,11 @@ module srg_keygen_exec
             outcome_q <= OUT_ENTROPY;
             state_q   <= EX_DONE;
           end else if (entropy_valid_i) begin
-            data_q <= draw_mask(
-                ticket_q,
-                index_q,
-                ticket_q.rsa ? prime_words - 1'b1 : scalar_words - 1'b1,
-                entropy_word_i,
-                half_top
-            );
+            data_q  <= draw_mask(ticket_q, index_q, draw_top, entropy_word_i, half_top);
             state_q <= EX_DRAW_WRITE;
+          end else begin
+            outcome_q <= OUT_YIELD;
+            state_q   <= EX_DONE;
           end
         end
 
@@ -583,9 +519,8 @@ module srg_keygen_exec
 
         EX_SIEVE_END: begin
           if (sieve_ready) begin
-            // q is kept below p, so qinv = q^-1 mod p has g below f
-            if (!d_path && (sieve_composite || (ticket_q.prime && (sieve_close || sieve_above))))
-            begin
+            above_q <= ticket_q.prime && sieve_above;
+            if (sieve_composite || (ticket_q.prime && sieve_close)) begin
               outcome_q <= OUT_REJECT;
               state_q   <= EX_DONE;
             end else begin
@@ -684,53 +619,42 @@ module srg_keygen_exec
           end
         end
 
-        // product rows
-        EX_PHI_ROW: begin
+        // Both field pairs are read and written back in every generation, exchanged or not, so
+        // the step takes the same time whichever prime came out larger.
+        EX_SWAP_READ_A: begin
           if (stop) begin
             outcome_q <= OUT_ABORTED;
             state_q   <= EX_DONE;
           end else if (key_back) begin
-            index_q <= '0;
-            state_q <= EX_PHI_A;
+            data_q  <= key_rsp_i.rdata;
+            state_q <= EX_SWAP_READ_B;
           end
         end
 
-        EX_PHI_A: begin
+        EX_SWAP_READ_B: begin
           if (key_back) begin
-            state_q <= EX_PHI_ACC;
+            other_q <= key_rsp_i.rdata;
+            state_q <= EX_SWAP_WRITE_A;
           end
         end
 
-        EX_PHI_ACC: begin
+        EX_SWAP_WRITE_A: begin
           if (key_back) begin
-            state_q <= EX_PHI_MUL;
+            state_q <= EX_SWAP_WRITE_B;
           end
         end
 
-        EX_PHI_MUL: begin
-          if (product_done) begin
-            state_q <= EX_PHI_WRITE;
-          end
-        end
-
-        EX_PHI_WRITE: begin
+        EX_SWAP_WRITE_B: begin
           if (key_back) begin
+            state_q <= EX_SWAP_READ_A;
             if (index_q == prime_words - 1'b1) begin
-              state_q <= EX_PHI_CARRY;
+              index_q <= '0;
+              pair_q  <= 1'b1;
+              if (pair_q) begin
+                state_q <= EX_DONE;
+              end
             end else begin
               index_q <= index_q + 1'b1;
-              state_q <= EX_PHI_A;
-            end
-          end
-        end
-
-        EX_PHI_CARRY: begin
-          if (key_back) begin
-            if (row_q == prime_words - 1'b1) begin
-              state_q <= EX_DONE;
-            end else begin
-              row_q   <= row_q + 1'b1;
-              state_q <= EX_PHI_ROW;
             end
           end
         end
@@ -739,6 +663,8 @@ module srg_keygen_exec
           state_q <= EX_IDLE;
           index_q <= '0;
           data_q  <= '0;
+          other_q <= '0;
+          pair_q  <= 1'b0;
         end
 
         default: state_q <= EX_IDLE;
@@ -759,8 +685,10 @@ module srg_keygen_exec
     end
   end
 
-  assign done_o = state_q == EX_DONE;
-  assign busy_o = state_q != EX_IDLE;
+  assign above_o = above_q;
+  assign draw_o  = '{words: KG_DRAWN_W'(draw_top - index_q), order: order_q, nonzero: nonzero_q};
+  assign done_o  = state_q == EX_DONE;
+  assign busy_o  = state_q != EX_IDLE;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

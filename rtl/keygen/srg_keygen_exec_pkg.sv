@@ -56,19 +56,19 @@ package srg_keygen_exec_pkg;
     operand_t value;
     value = '0;
     unique case (ticket.step)
-      STEP_INVERT, STEP_D_INVERT: begin
+      STEP_INVERT: begin
         value.sel = (index == 2'd0) ? DIV_LOAD_F : DIV_LOAD_G;
         value.from_key = index == 2'd1;
         value.field = scratch_field;
         value.words = kg_index_t'(1);
         value.last = index == 2'd1;
       end
-      STEP_EXACT, STEP_D_EXACT: begin
+      STEP_EXACT: begin
         value.sel = (index == 2'd0) ? DIV_LOAD_F : (index == 2'd1) ? DIV_LOAD_C : DIV_LOAD_E;
         value.from_key = index != 2'd2;
         value.field = (index == 2'd0) ? own_slot : scratch_field;
         value.words = (index == 2'd0) ? words : kg_index_t'(1);
-        value.clear_low = index == 2'd0 && ticket.step == STEP_EXACT;
+        value.clear_low = index == 2'd0;
         value.last = index == 2'd2;
       end
       default: begin

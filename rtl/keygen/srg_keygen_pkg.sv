@@ -40,10 +40,7 @@ package srg_keygen_pkg;
     STEP_FINAL  = 4'd9,   // the sub-job that completes the request
     STEP_ZERO   = 4'd10,  // zeroize and read back
     STEP_FINISH = 4'd11,  // complete the request without a core
-    STEP_PHI    = 4'd12,  // (p - 1)(q - 1) into the d field
-    STEP_PHI_MOD = 4'd13,  // phi mod e
-    STEP_D_INVERT = 4'd14,  // x = (phi mod e)^-1 mod e, stored as e - x
-    STEP_D_EXACT = 4'd15  // d = (1 + phi (e - x)) / e
+    STEP_SWAP   = 4'd12   // exchange p with q and dp with dq when q came out above p
   } kg_step_e;
 
   typedef enum logic [2:0] {
@@ -53,8 +50,25 @@ package srg_keygen_pkg;
     OUT_SLOT    = 3'd3,  // a slot of the record is not owned by the partition
     OUT_INVALID = 3'd4,
     OUT_FAULT   = 3'd5,  // zeroization read back a nonzero word
-    OUT_ABORTED = 3'd6
+    OUT_ABORTED = 3'd6,
+    OUT_YIELD   = 3'd7   // the draw ran out of entropy words and goes on later
   } kg_outcome_e;
+
+  // scalar against the group order, most significant word first
+  typedef enum logic [1:0] {
+    ORDER_EQUAL = 2'd0,
+    ORDER_BELOW = 2'd1,
+    ORDER_ABOVE = 2'd2
+  } kg_order_e;
+
+  localparam int unsigned KG_DRAWN_W = 6;  // words of a prime at 4,096 bits
+
+  // Draw progress, kept by the context while a draw waits for entropy.
+  typedef struct packed {
+    logic [KG_DRAWN_W-1:0] words;
+    kg_order_e             order;
+    logic                  nonzero;
+  } kg_draw_t;
 
   // What the executor needs of a context for one step.
   typedef struct packed {
@@ -67,6 +81,8 @@ package srg_keygen_pkg;
     logic [KEY_LEN_W-1:0] length;
     logic [31:0]          exponent;
     logic                 prime;      // 0 for p, 1 for q
+    logic                 swap;       // q is above p
+    kg_draw_t             draw;
   } kg_ticket_t;
 
   // OPCODE CLASSES
