@@ -474,12 +474,12 @@ module tb_keygen;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_exec.div_req_valid && u_dut.u_exec.div_req_ready) begin
+      if (u_dut.u_exec.u_div.div_req_valid && u_dut.u_exec.u_div.div_req_ready) begin
         divstep_start = cycle;
         divstep_key =
-            $sformatf("%s/%0d", u_dut.u_exec.div_req.op.name(), u_dut.u_exec.div_req.bits);
+            $sformatf("%s/%0d", u_dut.u_exec.u_div.div_req.op.name(), u_dut.u_exec.u_div.div_req.bits);
       end
-      if (u_dut.u_exec.div_rsp_valid) begin
+      if (u_dut.u_exec.u_div.div_rsp_valid) begin
         int taken;
         taken = int'(cycle - divstep_start);
         if (!divstep_cycles.exists(divstep_key)) begin

@@ -45,14 +45,7 @@ module srg_keygen_exec
     EX_SIEVE_READ,
     EX_SIEVE_END,
     EX_Y_WRITE,
-    EX_LOAD,
-    EX_REQUEST,
-    EX_WAIT,
-    EX_RESULT_READ,
-    EX_RESULT_TAKE,
-    EX_RESULT_WRITE,
-    EX_RELEASE,
-    EX_SCRUB,
+    EX_DIV,
     EX_HEADER,
     EX_SWAP_READ_A,
     EX_SWAP_READ_B,
@@ -67,7 +60,6 @@ module srg_keygen_exec
   state_e state_q;
   kg_ticket_t ticket_q;
   index_t index_q;
-  logic [1:0] operand_q;
   host_word_t data_q;
   host_word_t other_q;  // second word of an exchange
   logic issued_q;  // key access taken by the key store, response pending
@@ -139,82 +131,56 @@ module srg_keygen_exec
       .above_o     (sieve_above)
   );
 
-  // DIVSTEP ENGINE
-  logic       div_load_valid;
-  div_load_e  div_load_sel;
-  div_addr_t  div_load_addr;
-  host_word_t div_load_data;
-  logic       div_req_valid;
-  logic       div_req_ready;
-  div_req_t   div_req;
-  logic       div_rsp_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  div_rsp_t   div_rsp;  // the ok flag only
-  // verilator lint_on UNUSEDSIGNAL
-  div_addr_t  div_read_addr;
-  host_word_t div_read_data;
-  logic       div_release;
-  logic       div_busy;
-
-  srg_keygen_divstep #(
-      .CFG      (CFG),
-      .div_req_t(div_req_t),
-      .div_rsp_t(div_rsp_t)
-  ) u_divstep (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_valid_i(div_load_valid),
-      .load_sel_i  (2'(div_load_sel)),
-      .load_addr_i (div_load_addr),
-      .load_data_i (div_load_data),
-      .req_valid_i (div_req_valid),
-      .req_ready_o (div_req_ready),
-      .req_i       (div_req),
-      .rsp_valid_o (div_rsp_valid),
-      .rsp_o       (div_rsp),
-      .read_addr_i (div_read_addr),
-      .read_data_o (div_read_data),
-      .release_i   (div_release),
-      .busy_o      (div_busy)
-  );
-
-  operand_t operand;
-  slot_id_t p_slot;
-  slot_id_t q_slot;
-  slot_id_t result_slot;
-  index_t   result_words;
+  // DIVSTEP OPERATION
+  logic        div_start;
+  logic        div_stoppable;
+  logic        div_done;
+  kg_outcome_e div_outcome;
+  logic        div_key_want;
+  logic        div_key_write;
+  slot_id_t    div_key_slot;
+  index_t      div_key_index;
+  host_word_t  div_key_data;
+  slot_id_t    p_slot;
+  slot_id_t    q_slot;
+  logic        key_back;
+  logic        stop;
 
   assign p_slot = ticket_q.base + 1'b1;
   assign q_slot = ticket_q.base + 1'b1 + slot_id_t'(half_slots);
-  assign operand = operand_of(
-      ticket_q, operand_q, p_slot, q_slot, prime_slot, crt_slot, prime_words
+  assign div_start = state_q == EX_IDLE && start_i &&
+      ticket_i.step inside {STEP_INVERT, STEP_EXACT, STEP_QINV};
+
+  srg_keygen_exec_div #(
+      .CFG      (CFG),
+      .div_req_t(div_req_t),
+      .div_rsp_t(div_rsp_t)
+  ) u_div (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (div_start),
+      .ticket_i     (ticket_q),
+      .abort_i      (abort_i),
+      .stop_i       (stop),
+      .stoppable_o  (div_stoppable),
+      .done_o       (div_done),
+      .outcome_o    (div_outcome),
+      .p_slot_i     (p_slot),
+      .q_slot_i     (q_slot),
+      .prime_slot_i (prime_slot),
+      .crt_slot_i   (crt_slot),
+      .qinv_slot_i  (qinv_slot),
+      .prime_words_i(prime_words),
+      .key_want_o   (div_key_want),
+      .key_write_o  (div_key_write),
+      .key_slot_o   (div_key_slot),
+      .key_index_o  (div_key_index),
+      .key_data_o   (div_key_data),
+      .key_back_i   (key_back),
+      .key_rdata_i  (key_rsp_i.rdata)
   );
 
-  always_comb begin
-    result_slot  = crt_slot;
-    result_words = index_t'(1);
-    div_req      = '0;
-    div_req.op   = DIV_INVERSE;
-    div_req.bits = size_bits_t'(32);
-    unique case (ticket_q.step)
-      STEP_EXACT: begin
-        result_slot  = crt_slot;
-        result_words = prime_words;
-        div_req.op   = DIV_EXACT;
-        div_req.bits = ticket_q.size_bits >> 1;
-      end
-      STEP_QINV: begin
-        result_slot  = qinv_slot;
-        result_words = prime_words;
-        div_req.bits = ticket_q.size_bits >> 1;
-      end
-      default: ;
-    endcase
-  end
-
   // the response of this state's access, one in flight
-  logic key_back;
-
   assign key_back = issued_q && key_rsp_i.valid;
 
   // KEY PORT
@@ -283,15 +249,12 @@ module srg_keygen_exec
         key_slot  = swap_slot + slot_id_t'(half_slots);
         key_data  = ticket_q.swap ? data_q : other_q;
       end
-      EX_LOAD: begin
-        key_want = operand.from_key;
-        key_slot = operand.field;
-      end
-      EX_RESULT_WRITE: begin
-        key_want  = 1'b1;
-        key_write = 1'b1;
-        key_slot  = result_slot;
-        key_data  = data_q;
+      EX_DIV: begin
+        key_want  = div_key_want;
+        key_write = div_key_write;
+        key_slot  = div_key_slot;
+        key_index = div_key_index;
+        key_data  = div_key_data;
       end
       EX_HEADER: begin
         key_want = 1'b1;
@@ -307,10 +270,9 @@ module srg_keygen_exec
   // An abort is taken between accesses of a clear, a sieve, a result, a header or an exchange.
   // Other states finish their access first.
   logic stoppable;
-  logic stop;
 
-  assign stoppable = state_q inside {EX_CLEAR, EX_SIEVE_REF, EX_SIEVE_READ, EX_RESULT_WRITE,
-                                     EX_HEADER, EX_SWAP_READ_A};
+  assign stoppable = state_q inside {EX_CLEAR, EX_SIEVE_REF, EX_SIEVE_READ, EX_HEADER,
+                                     EX_SWAP_READ_A} || (state_q == EX_DIV && div_stoppable);
   assign stop = abort_i && stoppable && !issued_q;
 
   always_comb begin
@@ -347,22 +309,11 @@ module srg_keygen_exec
     sieve_word  = state_q == EX_SIEVE_READ && key_back;
   end
 
-  assign div_load_valid = state_q == EX_LOAD && (operand.from_key ? key_back : 1'b1);
-  assign div_load_sel = operand.sel;
-  assign div_load_addr = div_addr_t'(index_q);
-  assign div_load_data = operand.from_key
-      ? (operand.clear_low && index_q == '0 ? {key_rsp_i.rdata[63:1], 1'b0} : key_rsp_i.rdata)
-      : {32'h0, ticket_q.exponent};
-  assign div_req_valid = state_q == EX_REQUEST;
-  assign div_read_addr = div_addr_t'(index_q);
-  assign div_release = state_q == EX_RELEASE;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= EX_IDLE;
       ticket_q <= '0;
       index_q <= '0;
-      operand_q <= '0;
       data_q <= '0;
       other_q <= '0;
       issued_q <= 1'b0;
@@ -391,7 +342,6 @@ module srg_keygen_exec
             outcome_q <= OUT_NEXT;
             slot_error_q <= 1'b0;
             mismatch_q <= 1'b0;
-            operand_q <= '0;
             data_q <= '0;
             order_q <= ORDER_EQUAL;
             nonzero_q <= 1'b0;
@@ -410,7 +360,7 @@ module srg_keygen_exec
                 state_q <= ticket_i.prime ? EX_SIEVE_REF : EX_SIEVE_READ;
                 index_q <= index_t'((ticket_i.size_bits + SIZE_W'(127)) >> 7) - 1'b1;
               end
-              STEP_INVERT, STEP_EXACT, STEP_QINV: state_q <= EX_LOAD;
+              STEP_INVERT, STEP_EXACT, STEP_QINV: state_q <= EX_DIV;
               STEP_SWAP: state_q <= EX_SWAP_READ_A;
               STEP_HEADER: state_q <= EX_HEADER;
               STEP_ZERO: state_q <= EX_ZERO_WRITE;
@@ -535,74 +485,10 @@ module srg_keygen_exec
           end
         end
 
-        // divstep operation: operands, request, result, release
-        EX_LOAD: begin
-          if (div_load_valid) begin
-            if (index_q == operand.words - 1'b1) begin
-              index_q   <= '0;
-              operand_q <= operand_q + 1'b1;
-              if (operand.last) begin
-                state_q <= EX_REQUEST;
-              end
-            end else begin
-              index_q <= index_q + 1'b1;
-            end
-          end
-        end
-
-        EX_REQUEST: begin
-          if (div_req_ready) begin
-            state_q <= EX_WAIT;
-          end
-        end
-
-        EX_WAIT: begin
-          if (div_rsp_valid) begin
-            index_q <= '0;
-            if (abort_i) begin
-              outcome_q <= OUT_ABORTED;
-              state_q   <= EX_RELEASE;
-            end else if (!div_rsp.ok) begin
-              outcome_q <= (ticket_q.step == STEP_INVERT) ? OUT_REJECT : OUT_INVALID;
-              state_q   <= EX_RELEASE;
-            end else begin
-              state_q <= EX_RESULT_READ;
-            end
-          end
-        end
-
-        EX_RESULT_READ: begin
-          state_q <= EX_RESULT_TAKE;
-        end
-
-        EX_RESULT_TAKE: begin
-          data_q <= (result_words == index_t'(1)) ? {32'h0, ticket_q.exponent - div_read_data[31:0]}
-              : div_read_data;
-          state_q <= EX_RESULT_WRITE;
-        end
-
-        EX_RESULT_WRITE: begin
-          if (stop) begin
-            outcome_q <= OUT_ABORTED;
-            state_q   <= EX_RELEASE;
-          end else if (key_back) begin
-            data_q <= '0;
-            if (index_q == result_words - 1'b1) begin
-              state_q <= EX_RELEASE;
-            end else begin
-              index_q <= index_q + 1'b1;
-              state_q <= EX_RESULT_READ;
-            end
-          end
-        end
-
-        EX_RELEASE: begin
-          state_q <= EX_SCRUB;
-        end
-
-        EX_SCRUB: begin
-          if (!div_busy) begin
-            state_q <= EX_DONE;
+        EX_DIV: begin
+          if (div_done) begin
+            outcome_q <= div_outcome;
+            state_q   <= EX_DONE;
           end
         end
 
@@ -708,10 +594,6 @@ module srg_keygen_exec
   else $error("key store request changed before its grant");
   // verilog_format: on
 
-  divstep_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == EX_LOAD && div_load_valid |-> !div_busy)
-  else $error("divstep operand loaded while the engine is busy");
 `endif
 
 endmodule
