@@ -279,8 +279,8 @@ whatever ``is_public`` says.
      - status ``OK`` and result code 1 for a probable prime, 0 otherwise. A candidate below
        2^(n/2 - 1) completes with ``OUT_OF_RANGE``.
    * - ``OP_KG_RSA_PREP``
-     - p, q, dp, dq, qinv and d in their fields, e in bits 63:32 of header word 0, the header not
-       yet valid
+     - p, q, dp, dq and qinv in their fields (the d field zero), e in bits 63:32 of header word 0,
+       the header not yet valid
      - 3, the blinding factors of p and q, then the value of the consistency test
      - N (n bits) in the output slot from word 0, and the record completed with N, R^2 mod p and q,
        the blinding pairs and a valid header. A key that fails the consistency test completes

@@ -292,7 +292,8 @@ it unless the status is ``OK``.
      - ``key_slot`` first slot of the record to write, ``size_bits`` the modulus size, ``src0`` e
        (one word, odd, 3 <= e < 2^32). ``dst0`` receives N (``n`` bits). Every slot of the record
        must be owned by the partition, as for ``RSA_IMPORT``. The record is generated and prepared
-       on chip (`Key generation`_).
+       on chip (`Key generation`_), and its d field is written as zero. An e at or below 2^16
+       gives a key outside FIPS 186-5.
    * - 0x10
      - ``ECDSA_SIGN``
      - ``key_slot`` an ECC record of ``curve`` (P-256, P-384 or P-521), ``src0`` the hash value
@@ -671,17 +672,19 @@ A.1.3). The steps are:
 #. Miller-Rabin rounds as sub-jobs, each on the full non-public schedule. A candidate that fails a
    round, or whose p - 1 has more than 64 factors of two, is drawn again.
 #. dp = (1 + (p - 1)(e - x)) / e by exact division.
-#. q goes through steps 2 to 6 into the q and dq fields. In step 3, q is also drawn again unless it
-   lies below p and clear of it (next paragraph).
+#. q goes through steps 2 to 6 into the q and dq fields. In step 3, q is also drawn again when it
+   lies too close to p (next paragraph).
+#. When q lies above p, p is exchanged with q and dp with dq, so the p field holds the larger
+   prime. Both pairs are read and written back whether or not they are exchanged.
 #. qinv = q^-1 mod p.
-#. phi = (p - 1)(q - 1), then d = (1 + phi (e - x')) / e with x' = (phi mod e)^-1 mod e.
 #. Header word 0 (type, ``n``, e), then ``KG_RSA_PREP``, which forms N, R^2 mod p and q and the
    blinding pairs and runs the consistency test of an import.
 
 The distance check compares the top words of p and q. With a 64-bit top word it compares the top
 128 bits and requires a difference above 2^28, and with a 32-bit top word it compares the top 96
 bits and requires a difference above 1. Both imply ``|p - q| > 2^(n/2 - 100)`` of FIPS 186-5
-(Appendix A.1.3). Keeping q below p lets qinv run with q below its modulus.
+(Appendix A.1.3). The same comparison gives the order of p and q for the exchange, which lets
+qinv run with q below its modulus.
 
 The number of rounds follows Table B.1 of FIPS 186-5 (Appendix B) at the error probability of the
 key's security strength. The table starts at 1,024-bit primes, and we run 7 rounds below it.
@@ -698,12 +701,15 @@ key's security strength. The table starts at 1,024-bit primes, and we run 7 roun
    * - 1,536 and above
      - 4
 
-The record's d is e^-1 mod (p - 1)(q - 1). FIPS 186-5 takes d modulo lcm(p - 1, q - 1), which is
-smaller by the factor gcd(p - 1, q - 1). Both give the same signatures, and the signature path
-uses only dp, dq and qinv.
+The key is kept in its CRT form (p, q, dp, dq, qinv), and the record's d field is zero, as after
+an import. No operation reads d: the signature path uses dp, dq and qinv, and the consistency
+test and verify-after-sign use e. Because d is not formed, the check d > 2^(n/2) of FIPS 186-5
+(Appendix A.1.1) is not made.
 
-Any odd e from 3 up is accepted, although FIPS 186-5 requires e above 2^16. An even e, an e below
-3 or a ``src0`` word of 2^32 or above completes with ``KEY_INVALID`` and writes nothing.
+Every odd e from 3 to 2^32 - 1 is accepted. FIPS 186-5 requires 2^16 < e < 2^256, so a key
+generated with e at or below 2^16 (e = 3 among them) is outside FIPS 186-5. This is a documented
+exception, and the key's e is in header word 0. An even e, an e below 3 or a ``src0`` word of
+2^32 or above completes with ``KEY_INVALID`` and writes nothing.
 
 ECC
 ~~~
@@ -725,10 +731,10 @@ Entropy
      - Source
    * - each RSA prime candidate
      - ``ceil(n / 128)``
-     - key-generation FIFO
+     - key-generation FIFO, in one or more turns of the executor
    * - each ECC scalar draw
      - ``w``
-     - key-generation FIFO
+     - key-generation FIFO, in one or more turns of the executor
    * - ``KG_MR_ROUND`` (the witness)
      - min(ceil(n / 128), 16)
      - the core's FIFO, at dispatch
@@ -738,6 +744,10 @@ Entropy
    * - ``KG_ECC_PUBLIC``
      - 1 for a P curve, 4 for X25519
      - the core's FIFO, at dispatch
+
+A draw takes the words the key-generation FIFO holds. When the FIFO runs dry, the draw hands the
+executor to the other contexts and goes on from its next word once words arrive, so a context
+that waits for entropy never holds up another context's steps.
 
 Statuses
 ~~~~~~~~
@@ -789,20 +799,20 @@ the steps of an RSA-4096 key take at most:
      - 2,440, or 4,880
    * - trial division of a candidate
      - 1,500
-   * - product (p - 1)(q - 1)
-     - 21,000
-   * - exact division for d
-     - 2,300
+   * - exchange of p, q, dp and dq
+     - 1,300
    * - qinv inversion (2,048 bits)
      - 38,100
 
 The figures follow from the frame and the divstep engine's cycle counts, and ``make test-keygen``
 prints the measured length of every step at 512 and 576 bits. The qinv step is the longest: 2 W
-record reads, the 37,410 cycles of a 2,048-bit inversion, W
-writes and the engine's scrub. Between two of its steps a context waits for at most seven other
-contexts' steps, about 267,000 cycles (2.8 ms). The executor uses no core, and every core cycle of
-a generation is a sub-job dispatched under the scheduler's rules, so the light-load bound and the
-weights of `Scheduling`_ hold while generations run.
+record reads, the 37,410 cycles of a 2,048-bit inversion, W writes and the engine's scrub.
+Between two of its steps a context waits for at most seven other contexts' steps, about 267,000
+cycles (2.8 ms). No step waits for entropy, so the time a generation spends outside its sub-jobs
+is bounded by its steps, these waits, the issue of each sub-job and the time the entropy input
+takes to deliver ``ceil(n / 128)`` words for each candidate. The executor uses no core, and every
+core cycle of a generation is a sub-job dispatched under the scheduler's rules, so the light-load
+bound and the weights of `Scheduling`_ hold while generations run.
 
 Scheduling
 ----------

@@ -34,6 +34,12 @@ registers and the divstep engine's RAM are cleared after every step.
    * - ``step``, ``prime``, ``rounds``
      - 9
      - position in the generation (p or q, rounds passed)
+   * - ``swap``
+     - 1
+     - the kept q lies above p
+   * - ``draw``
+     - 9
+     - words drawn, order against n and nonzero flag of a draw that yielded
    * - ``status``
      - 8
      - status of a failed generation
@@ -55,25 +61,23 @@ in the second are sub-jobs.
      - zero every word of the record; a refused write ends the request with ``KEY_SLOT``
    * - ``STEP_DRAW``
      - executor
-     - a prime candidate or a scalar into its field, most significant word first
+     - a prime candidate or a scalar into its field, most significant word first, in one or more
+       turns
    * - ``STEP_SIEVE``
      - sieve
-     - small primes, y = (p - 1) mod e into word 0 of the dp or dq field, q below and clear of p
+     - small primes, y = (p - 1) mod e into word 0 of the dp or dq field, q clear of p
    * - ``STEP_INVERT``
      - divstep
      - x = y^-1 mod e at 32 bits, e - x back into the same word
    * - ``STEP_EXACT``
      - divstep
      - dp or dq = (1 + (p - 1)(e - x)) / e
+   * - ``STEP_SWAP``
+     - executor
+     - p with q and dp with dq, exchanged when q lies above p and written back unchanged otherwise
    * - ``STEP_QINV``
      - divstep
      - q^-1 mod p at ``n/2`` bits
-   * - ``STEP_PHI``
-     - executor
-     - (p - 1)(q - 1) into the d field
-   * - ``STEP_PHI_MOD``, ``STEP_D_INVERT``, ``STEP_D_EXACT``
-     - sieve, divstep
-     - d = e^-1 mod (p - 1)(q - 1), with word 0 of the R^2 mod p field as scratch
    * - ``STEP_HEADER``
      - executor
      - header words 0 and 1
@@ -91,16 +95,24 @@ in the second are sub-jobs.
      - a finish record that completes a failed request without a core
 
 A rejected candidate goes back to ``STEP_DRAW`` of the same prime. An ECC scalar out of range does
-the same.
+the same. The record's d field is never written after the clear, so it reads zero as after an
+import (`d and e`_).
 
 Step executor
 -------------
 
 ``srg_keygen_exec`` runs one step of one context at a time and takes the contexts in ring order.
-A step is bounded by its size, apart from a draw, which waits for entropy words. A partition reset
-is taken between record accesses of a clear, a sieve, a result write-back, a header or a product
-row. A divstep operation in flight runs to its response and is then released, so the engine
+Every step is bounded by its size. The divstep operations run in ``srg_keygen_exec_div``, which
+loads the operands, runs the engine, writes the result back and waits for the scrub. A partition
+reset is taken between record accesses of a clear, a sieve, a result write-back, a header or an
+exchange. A divstep operation in flight runs to its response and is then released, so the engine
 always ends with its scrub.
+
+A draw never waits for entropy. A context in ``STEP_DRAW`` is offered to the executor only while
+the key-generation FIFO holds a word (or the health latch is set). The draw then takes words as
+long as the FIFO has them. When it runs dry, the step ends as a yield, and the context keeps the
+number of words drawn and, for an ECC scalar, the comparison with n so far. Its next turn goes on
+from the next word, and the other contexts' steps run in between.
 
 The key store is reached through one access in flight. The request stays up until the shared
 phase grants it, and the response comes back three cycles later, before the next shared phase. A
@@ -130,19 +142,23 @@ package (``DIV_LOAD_F``, ``DIV_LOAD_G``, ``DIV_LOAD_C``, ``DIV_LOAD_E``).
      - ``DIV_INVERSE``, ``n/2``
      - f = p, g = q
      - qinv field
-   * - ``STEP_D_EXACT``
-     - ``DIV_EXACT``, ``n``
-     - a = phi from the d field, c = scratch word, e
-     - d field, in place
 
-The engine wants g below f, which holds for the 32-bit inversions because y and phi mod e are
-residues, and for qinv because q is drawn again until it lies below p.
+The engine wants g below f. This holds for the 32-bit inversion because y is a residue, and for
+qinv because the exchange has put the larger prime into the p field.
 
-The product step forms (p - 1)(q - 1) row by row in the d field, which the clear has zeroed. For
-each word of q - 1 and each word of p - 1 it reads the word of p - 1 and the partial sum, adds the
-64-bit product and the carry, and writes the sum back. The word product (``srg_keygen_product``)
-is built from four 32-bit products, each registered before the 128-bit addition, so the step needs
-no wide multiplier.
+Exchange
+--------
+
+A q on either side of p is kept, as long as it is clear of p. The sieve of q reports on which
+side it lies, and the context keeps that bit. After dq, ``STEP_SWAP`` reads word i of p and of q,
+writes each back into the other field when q lies above p or into its own field otherwise, and
+then does the same for dp and dq. The step makes the same accesses either way, 4 frames for each
+word of the two pairs, so its length does not show the order of the primes.
+
+We exchange rather than draw q again until it lies below p. That rule failed for a p near the
+bottom of its range: with p = 0xC00C99DC... the chance that a q candidate fell below p was about
+1 in 1,300, and one RSA-512 generation on the fixed seed drew q candidates for millions of cycles
+without a Miller-Rabin round (``test-keygen``, ``low_p``, reproduces the case).
 
 Trial division
 --------------
@@ -160,8 +176,19 @@ Trial division
 - For q, the top two words of p are read first. The 129-bit difference of the top words of p and q
   gives both the distance check and the order of p and q.
 
-``STEP_PHI_MOD`` reuses the e lane on the words of phi and writes phi mod e = y + 1, which is never
-zero because gcd(phi, e) is 1.
+d and e
+-------
+
+We store no d. No operation reads the d field: signatures use dp, dq and qinv, and the consistency
+test and verify-after-sign use e and N. Forming d = e^-1 mod lcm(p - 1, q - 1), as FIPS 186-5
+(Appendix A.1.1) describes, would need a product of n bits and a gcd of p - 1 and q - 1, both on
+the shared executor, for a value that is never used. The d field therefore stays zero, as after
+``RSA_IMPORT``, and the key is held in its CRT form. The check d > 2^(n/2) of the same appendix
+is not made. The chance that a random key would fail it is of the order of 2^(-n/2).
+
+The generator accepts every odd e from 3 to 2^32 - 1. FIPS 186-5 asks for 2^16 < e < 2^256, so
+an e at or below 2^16 (e = 3 among them) gives a key outside FIPS 186-5. We keep such e because
+review case K3 asks for generation with e = 3, and the specification states the exception.
 
 Sub-jobs and the scheduler
 --------------------------
@@ -272,11 +299,11 @@ entropy FIFO and the divstep engine. The model cores answer a round with a Mille
 the testbench, ``KG_RSA_PREP`` with N = p q and a CRT signature checked against N, and
 ``KG_ECC_PUBLIC`` with the public key from libcrypto. Directed entropy streams, written at test
 time by ``dv/keygen/keygen_cases.py`` from a fixed seed, lead each RSA-512 generation through a
-trial-division reject, a composite that only a round catches, a gcd(p - 1, e) reject, a q too
-close to p and a q above p, and the test checks that the primes kept are the ones the stream
-leads to. Afterwards the same script checks every generated key with its own Miller-Rabin and
-arithmetic and loads it with Python's cryptography (RSA with its own d and CRT values, ECC as
-Q = d G).
+trial-division reject, a composite that only a round catches, a gcd(p - 1, e) reject and a q too
+close to p, and the test checks that the primes kept are the ones the stream leads to. Afterwards
+the same script checks every generated key with its own Miller-Rabin and arithmetic (p above q,
+a zero d field) and loads it with Python's cryptography (RSA with the CRT values and a d it
+forms itself, ECC as Q = d G).
 
 .. list-table::
    :header-rows: 1
@@ -285,12 +312,19 @@ Q = d G).
    * - Test
      - Checks
    * - ``rsa_e65537``, ``rsa_e3``
-     - RSA-512 from directed streams, entropy words taken, 16 sub-jobs, result equal to the N
-       field, one install
+     - RSA-512 from directed streams (q above p with e = 65537, so the fields are exchanged, and
+       below p with e = 3), 28 entropy words taken, 16 sub-jobs, result equal to the N field, one
+       install
+   * - ``low_p``
+     - p the smallest prime of the candidate shape, then q from the seed: completion within
+       2 million cycles, with p in the q field after the exchange
    * - ``ecc``
      - P-256 from a stream with a scalar at n and a zero scalar, then X25519, P-384, P-521
    * - ``two_partitions``
      - RSA-512 and RSA-576 (a 32-bit top word) at once, with P-384 completing during both
+   * - ``slow_entropy``
+     - one word every 40 cycles while RSA-512 and P-256 generations draw: both complete, draws
+       yield, and the executor never spends two cycles in a draw without a word
    * - ``part_reset``
      - reset in the rounds of one partition: record zero, no completion or install, context free;
        the other partition completes
@@ -303,10 +337,44 @@ Q = d G).
 
 Every test checks that the completion's ``charged`` equals the cycles the model cores used for
 the request. A monitor checks that every divstep operation of one kind and size takes the same
-cycles. With the divstep engine itself in place of the model (``KEYGEN_DIVSTEP`` naming its list),
-all tests pass. The 32-bit inversion then ran on 107 inputs in 293 cycles each, and the 256-bit
-one on 4 inputs in 1,990 cycles. The longest steps measured at RSA-576 were the qinv inversion
-(2,390 cycles) and the zeroization of an RSA-512 record (1,125 cycles).
+cycles. The divstep engine itself runs in these tests (``KEYGEN_DIVSTEP`` names its list). The
+32-bit inversion ran on 263 inputs in 293 cycles each, and the 256-bit one on 6 inputs in 1,990
+cycles. The longest steps measured at RSA-576 were the qinv inversion (2,392 cycles) and the
+exchange (203 cycles), and the zeroization of an RSA-512 record took 1,125 cycles.
+
+The old rule that drew q again until it lay below p fails ``low_p``: a copy of the earlier design
+gave no completion within the 2 million cycles.
+
+Generation time
+---------------
+
+``kg_monitor`` (``dv/keygen``) is bound into the key generator in the unit and top-level
+testbenches and prints, for every RSA generation, its cycles from the hand-over to the free
+context, the cycles with a sub-job out, the cycles the cores reported, the executor's cycles and
+the candidates drawn. The top-level testbench offers an entropy word in 3 of 4 cycles on average.
+No draw yielded in the run below, so entropy was never the limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RSA-512, e = 65537, two-core build
+     - Cycles
+   * - whole generation
+     - 1,678,411
+   * - with a sub-job out (on cores)
+     - 1,592,818 (1,591,976)
+   * - in executor steps
+     - 84,726
+   * - outside sub-jobs and steps
+     - 867
+   * - candidates drawn
+     - 309
+
+The figures are from ``make test-top-small-kg_rsa_e65537``. The time outside sub-jobs (85,593
+cycles) is the executor's steps plus the issue of each sub-job, and the core cycles are almost
+all Miller-Rabin rounds (19,980 each at 256 bits). With the earlier rule for q, the same test
+drew q candidates without a round from cycle 1.65 million on, and had no completion when the
+testbench stopped it at 6 million cycles.
 
 ``make test-sched`` covers the scheduler's side in its ``subjobs`` test: rounds that report back
 and free their slots, the last sub-job completing the request with the sum of the cycles, the

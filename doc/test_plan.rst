@@ -38,7 +38,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
    * - ``test-keygen``
      - the key generator with models of the scheduler, cores and key store: RSA-512, P-256 and
        X25519 generation, two partitions at once, partition reset and entropy failure in
-       mid-generation, slots not owned, e = 3 and 65537, every key checked with Python
+       mid-generation, slots not owned, e = 3 and 65537, a p at the bottom of its range, slow
+       entropy with draws that yield, every key checked with Python
    * - ``test-model-ecc``, ``test-top-tlm``, ``test-top-tlm-ecc``
      - the ECC curve model against libcrypto (RFC 7748 vectors, twist and low-order points,
        ECDSA and ECDH on every curve), and the transaction-level model's cost figures
