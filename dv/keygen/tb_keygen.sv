@@ -6,7 +6,7 @@ module tb_keygen;
 
   localparam srg_cfg_t CFG = SRG_DEFAULT_CFG;
   localparam int unsigned NP = CFG.num_partitions;
-  localparam int unsigned WATCHDOG_CYCLES = 20_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 5_000_000;  // the whole run takes about 1.3 million
   localparam int unsigned MAX_WORDS = 64;  // 4,096 bits
   localparam int unsigned RUN_CAP = 3000;  // model cores run at most this many cycles
   localparam int unsigned CORES = 4;

@@ -10,7 +10,7 @@ task automatic rsa_directed(string name, int part, int slot, logic [31:0] expone
   taken_before   = entropy_taken;
   sub_seen[part] = 0;
   request(part, OP_RSA_KEYGEN, 512, CURVE_NONE, slot, exponent);
-  wait_completion(part, record, 4_000_000);
+  wait_completion(part, record, 1_000_000);
   check_done(name, part, record, ST_OK);
   wait_free(part);
   modulus = read_field(slot + 1 + 5 + 1, 8);
@@ -97,9 +97,9 @@ task automatic test_two_partitions();
   if (!free[4] && !free[5]) begin
     $display("tb_keygen: P-384 done while both RSA generations run");
   end
-  wait_completion(4, first, 8_000_000);
+  wait_completion(4, first, 2_000_000);
   check_done("two_partitions RSA-512", 4, first, ST_OK);
-  wait_completion(5, second, 8_000_000);
+  wait_completion(5, second, 2_000_000);
   check_done("two_partitions RSA-576", 5, second, ST_OK);
   wait_free(4);
   wait_free(5);
@@ -150,7 +150,7 @@ task automatic test_slow_entropy();
   request(4, OP_ECC_KEYGEN, 256, CURVE_P256, 260, '0);
   wait_completion(4, second, 400_000);
   check_done("slow_entropy P-256", 4, second, ST_OK);
-  wait_completion(3, first, 8_000_000);
+  wait_completion(3, first, 2_000_000);
   check_done("slow_entropy RSA-512", 3, first, ST_OK);
   wait_free(3);
   wait_free(4);
@@ -195,7 +195,7 @@ task automatic test_part_reset();
   end
   if (installs[6] != 0) fail("part_reset: the reset partition's record was installed");
   reset_seen[6] = 1'b0;
-  wait_completion(7, record, 8_000_000);
+  wait_completion(7, record, 2_000_000);
   check_done("part_reset other partition", 7, record, ST_OK);
   wait_free(7);
   dump_rsa(7, 180, 512, record);
