@@ -285,11 +285,12 @@ Synthesis
 ---------
 
 Synthesis of ``srg_keygen`` with its divstep engine at the slow corner (``make synth-keygen``)
-meets 96 MHz with 0.22 ns to spare by its layout estimate, in 147,008 cells, of which 21,232 are
-registers. About 105,700 of the cells are the divstep engine. The latest path lies in the engine.
-The latest of the key generator's own run from the context fields to the key-store request and
-from a key-store response through the 128-bit sum of the product step (0.36 ns to spare each). The constraints (``syn/srg_keygen.sdc``) take 3 ns for
-every input and output, since they all come from or go to registers of the neighbouring units.
+meets 96 MHz with 0.13 ns to spare by its layout estimate, in 140,914 cells, of which 21,092 are
+registers. The latest path lies in the divstep engine. The key generator's own latest paths run
+from the sieve's e lane through y to the key-store request (0.24 ns to spare) and from
+``entropy_valid_i`` through the executor's pick and the draw's start word to the word index
+(0.26 ns). The constraints (``syn/srg_keygen.sdc``) take 3 ns for every input and output, since
+they all come from or go to registers of the neighbouring units.
 
 Verification
 ------------
