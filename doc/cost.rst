@@ -153,9 +153,9 @@ discard step, which writes zero to every slot of the record, header first, and t
 always ends before a good one would.
 
 The key preparation sub-job (``OP_KG_RSA_PREP``) runs the same steps on a record whose p, q, dp, dq,
-qinv and header e the key generator has written, with its d field left zero. It computes N = p q into the N field, runs the
-consistency test, writes R^2 and the pairs (r from entropy words 0 and 1), copies N to the output
-slot and writes the header last. A key that fails the test is discarded the same way.
+qinv and header e the key generator has written, with its d field left zero. It computes N = p q
+into the N field, runs the consistency test, writes R^2 and the pairs (r from entropy words 0 and
+1), copies N to the output slot and writes the header last. A key that fails the test is discarded the same way.
 
 Cost
 ----

@@ -130,13 +130,13 @@ package (``DIV_LOAD_F``, ``DIV_LOAD_G``, ``DIV_LOAD_C``, ``DIV_LOAD_E``).
      - Operation, bits
      - Operands
      - Result
-   * - ``STEP_INVERT``, ``STEP_D_INVERT``
+   * - ``STEP_INVERT``
      - ``DIV_INVERSE``, 32
-     - f = e, g = scratch word
-     - e - x into the scratch word
+     - f = e, g = y from word 0 of the dp or dq field
+     - e - x into the same word
    * - ``STEP_EXACT``
      - ``DIV_EXACT``, ``n/2``
-     - a = p - 1 (bit 0 cleared on load), c = scratch word, e
+     - a = p - 1 (bit 0 cleared on load), c = e - x, e
      - dp or dq field
    * - ``STEP_QINV``
      - ``DIV_INVERSE``, ``n/2``
@@ -376,6 +376,12 @@ cycles) is the executor's steps plus the issue of each sub-job, and the core cyc
 all Miller-Rabin rounds (19,980 each at 256 bits). With the earlier rule for q, the same test
 drew q candidates without a round from cycle 1.65 million on, and had no completion when the
 testbench stopped it at 6 million cycles.
+
+With a slower entropy source the draws add to the time outside sub-jobs. The intake deals words
+round robin and skips full buffers, so the key-generation FIFO receives at least one word in
+``NUM_CORES + 1`` while every buffer has room. With R words a cycle at the input, a candidate's
+``ceil(n / 128)`` words therefore arrive within ``ceil(n / 128) (NUM_CORES + 1) / R`` cycles, and
+the executor serves other contexts while they come.
 
 ``make test-sched`` covers the scheduler's side in its ``subjobs`` test: rounds that report back
 and free their slots, the last sub-job completing the request with the sum of the cycles, the

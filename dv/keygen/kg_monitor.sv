@@ -1,4 +1,3 @@
-// Per-request figures of the key generator, printed when a context goes free.
 module kg_monitor #(
     parameter int unsigned NumParts = 1
 ) (
