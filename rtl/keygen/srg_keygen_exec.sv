@@ -2,7 +2,6 @@
 module srg_keygen_exec
   import srg_pkg::*;
   import srg_keygen_pkg::*;
-  import srg_divstep_pkg::*;
   import srg_keygen_exec_pkg::*;
 #(
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
