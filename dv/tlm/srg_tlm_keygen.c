@@ -25,6 +25,7 @@ enum {
   OP_RSA_CRT_SIGN = 0x03,
   OP_RSA_KEYGEN = 0x05,
   OP_ECDSA_SIGN = 0x10,
+  OP_ECDH = 0x12,
   OP_X25519 = 0x13,
   OP_ECC_KEYGEN = 0x14,
   OP_KEY_ZEROIZE = 0x20
@@ -132,8 +133,8 @@ int tlm_kg_claims(int opcode, int slot) {
   if (!enabled) return 0;
   if (generation(opcode)) return 1;
   if (slot < 0 || slot >= NUM_SLOTS || !kg_records[slot].used) return 0;
-  return opcode == OP_RSA_CRT_SIGN || opcode == OP_ECDSA_SIGN || opcode == OP_X25519 ||
-         opcode == OP_KEY_ZEROIZE;
+  return opcode == OP_RSA_CRT_SIGN || opcode == OP_ECDSA_SIGN || opcode == OP_ECDH ||
+         opcode == OP_X25519 || opcode == OP_KEY_ZEROIZE;
 }
 
 /* VALIDATION */
@@ -208,16 +209,19 @@ static int validate_use(int part, const kg_desc_t *desc, kg_job_t *job) {
       job->charge = cost_crt_first(desc->bits) + cost_crt_second(desc->bits);
       break;
     case OP_ECDSA_SIGN:
+    case OP_ECDH:
     case OP_X25519: {
       int x25519 = desc->opcode == OP_X25519;
+      int ecdh = desc->opcode == OP_ECDH;
       if (x25519 ? desc->curve != CURVE_X25519
                  : (desc->curve < CURVE_P256 || desc->curve > CURVE_P521))
         return TLM_BAD_FIELD;
       if (desc->exp_bits != 0) return TLM_BAD_SIZE;
       if (!usable || record->type != desc->curve + 1) return TLM_KEY_SLOT;
-      src_words[0] = curve_words(desc->curve);
+      /* the peer points of these tests lie on their curves */
+      src_words[0] = (ecdh ? 2 : 1) * curve_words(desc->curve);
       dst_words[0] = curve_words(desc->curve);
-      dst_words[1] = x25519 ? 0 : curve_words(desc->curve);
+      dst_words[1] = x25519 || ecdh ? 0 : curve_words(desc->curve);
       job->charge = (uint64_t)tlm_ecc_full_cost(desc->opcode, desc->curve, 0);
       break;
     }
@@ -462,4 +466,315 @@ int tlm_kg_x25519_check(void) {
   EVP_PKEY_free(own);
   EVP_PKEY_free(peer);
   return failed;
+}
+
+/* CHOSEN ENTROPY */
+#define STREAM_WORDS 2048
+#define MAX_CANDIDATES 64
+
+static uint64_t stream[STREAM_WORDS];
+static int stream_length;
+static int candidate_count;
+static int candidate_kind[MAX_CANDIDATES];
+static int candidate_end[MAX_CANDIDATES];
+static int candidate_rounds[MAX_CANDIDATES];
+static BIGNUM *predicted_p;
+static BIGNUM *predicted_q;
+static BIGNUM *predicted_d;
+
+void tlm_kg_stream_clear(void) {
+  stream_length = 0;
+  candidate_count = 0;
+}
+
+void tlm_kg_stream_push(uint64_t word) {
+  if (stream_length < STREAM_WORDS) stream[stream_length++] = word;
+}
+
+int tlm_kg_candidates(void) { return candidate_count; }
+
+static int candidate_field(const int *field, int index) {
+  return index >= 0 && index < candidate_count ? field[index] : -1;
+}
+
+int tlm_kg_candidate_kind(int index) { return candidate_field(candidate_kind, index); }
+int tlm_kg_candidate_end(int index) { return candidate_field(candidate_end, index); }
+int tlm_kg_candidate_rounds(int index) { return candidate_field(candidate_rounds, index); }
+
+static void keep(BIGNUM **slot, const BIGNUM *value) {
+  BN_free(*slot);
+  *slot = value ? BN_dup(value) : NULL;
+}
+
+static void note(int kind, int end, int rounds) {
+  if (candidate_count >= MAX_CANDIDATES) return;
+  candidate_kind[candidate_count] = kind;
+  candidate_end[candidate_count] = end;
+  candidate_rounds[candidate_count] = rounds;
+  candidate_count++;
+}
+
+/* words most significant first, as the draw takes them */
+static BIGNUM *drawn(int at, int words) {
+  BIGNUM *value = BN_new();
+  BN_zero(value);
+  for (int i = 0; i < words; i++) {
+    BN_lshift(value, value, 64);
+    BN_add_word(value, (BN_ULONG)stream[at + i]);
+  }
+  return value;
+}
+
+static int prime_rounds(int prime_bits) {
+  return prime_bits < 1024 ? 7 : prime_bits < 1536 ? 5 : 4;
+}
+
+static int divisible_by_small_prime(const BIGNUM *value) {
+  for (BN_ULONG f = 3; f <= 251; f += 2) {
+    int prime = 1;
+    for (BN_ULONG g = 3; g * g <= f; g += 2) prime &= (f % g) != 0;
+    if (prime && BN_mod_word(value, f) == 0) return 1;
+  }
+  return 0;
+}
+
+static BN_ULONG gcd_word(BN_ULONG a, BN_ULONG b) {
+  while (b) {
+    BN_ULONG t = a % b;
+    a = b;
+    b = t;
+  }
+  return a;
+}
+
+/* the top 128 bits of q lie below those of p by more than 2^28 */
+static int clear_below(const BIGNUM *q, const BIGNUM *p, int prime_bits) {
+  BIGNUM *top_p = BN_new();
+  BIGNUM *top_q = BN_new();
+  BIGNUM *gap = BN_new();
+  BIGNUM *limit = BN_new();
+  BN_rshift(top_p, p, prime_bits - 128);
+  BN_rshift(top_q, q, prime_bits - 128);
+  BN_sub(gap, top_p, top_q);
+  BN_set_word(limit, 1ul << 28);
+  int clear = !BN_is_negative(gap) && BN_cmp(gap, limit) > 0;
+  BN_free(top_p);
+  BN_free(top_q);
+  BN_free(gap);
+  BN_free(limit);
+  return clear;
+}
+
+int tlm_kg_rsa_predict(int bits, uint64_t e) {
+  BN_CTX *ctx = BN_CTX_new();
+  int prime_bits = bits / 2;
+  int words = (bits + 127) / 128;
+  int at = 0;
+  BIGNUM *found[2] = {NULL, NULL};
+  candidate_count = 0;
+
+  for (int which = 0; which < 2 && at + words <= stream_length;) {
+    BIGNUM *value = drawn(at, words);
+    at += words;
+    BN_mask_bits(value, prime_bits);
+    BN_set_bit(value, prime_bits - 1);
+    BN_set_bit(value, prime_bits - 2);
+    BN_set_bit(value, 0);
+
+    int s = 1;
+    while (s < prime_bits && !BN_is_bit_set(value, s)) s++;
+    BN_ULONG y = BN_mod_word(value, (BN_ULONG)e);
+    y = (y + (BN_ULONG)e - 1) % (BN_ULONG)e;
+
+    int kind;
+    if (divisible_by_small_prime(value))
+      kind = KG_KIND_DIVISION;
+    else if (which == 1 && !clear_below(value, found[0], prime_bits))
+      kind = KG_KIND_DISTANCE;
+    else if (gcd_word(y, (BN_ULONG)e) != 1)
+      kind = KG_KIND_GCD;
+    else if (s > 64)
+      kind = KG_KIND_DEEP;
+    else if (BN_check_prime(value, ctx, NULL) != 1)
+      kind = KG_KIND_COMPOSITE;
+    else
+      kind = KG_KIND_PRIME;
+
+    int rounds = kind == KG_KIND_PRIME ? prime_rounds(prime_bits)
+                 : kind == KG_KIND_DEEP || kind == KG_KIND_COMPOSITE ? 1
+                                                                     : 0;
+    note(kind, at, rounds);
+    if (kind == KG_KIND_PRIME)
+      found[which++] = value;
+    else
+      BN_free(value);
+  }
+
+  int failed = !found[0] || !found[1];
+  if (failed)
+    snprintf(kg_message, sizeof(kg_message), "the stream of %d words holds no %s", stream_length,
+             found[0] ? "q" : "p");
+  keep(&predicted_p, found[0]);
+  keep(&predicted_q, found[1]);
+  BN_free(found[0]);
+  BN_free(found[1]);
+  BN_CTX_free(ctx);
+  return failed;
+}
+
+static int curve_order(int curve, BIGNUM *order) {
+  EC_GROUP *group = EC_GROUP_new_by_curve_name(curve_nid(curve));
+  int ok = group && BN_copy(order, EC_GROUP_get0_order(group)) != NULL;
+  EC_GROUP_free(group);
+  return ok;
+}
+
+int tlm_kg_ecc_predict(int curve) {
+  int words = curve_words(curve);
+  int at = 0;
+  BIGNUM *order = BN_new();
+  candidate_count = 0;
+  keep(&predicted_d, NULL);
+  curve_order(curve, order);
+  while (!predicted_d && at + words <= stream_length) {
+    BIGNUM *value = drawn(at, words);
+    at += words;
+    if (curve == CURVE_P521) BN_mask_bits(value, 521);
+    int valid = !BN_is_zero(value) && BN_cmp(value, order) < 0;
+    note(valid ? KG_KIND_SCALAR : KG_KIND_RANGE, at, 0);
+    if (valid) keep(&predicted_d, value);
+    BN_free(value);
+  }
+  BN_free(order);
+  if (!predicted_d) {
+    snprintf(kg_message, sizeof(kg_message), "the stream of %d words holds no scalar",
+             stream_length);
+    return 1;
+  }
+  return 0;
+}
+
+int tlm_kg_rsa_key_check(int bits, uint64_t e) {
+  BN_CTX *ctx = BN_CTX_new();
+  BIGNUM *modulus = staged(0);
+  BIGNUM *message = staged(1);
+  BIGNUM *signature = staged(2);
+  BIGNUM *product = BN_new();
+  BIGNUM *p1 = BN_new();
+  BIGNUM *q1 = BN_new();
+  BIGNUM *lcm = BN_new();
+  BIGNUM *g = BN_new();
+  BIGNUM *exponent = BN_new();
+  BIGNUM *d = BN_new();
+  BIGNUM *expected = BN_new();
+  int failed = 1;
+
+  if (!predicted_p || !predicted_q) {
+    snprintf(kg_message, sizeof(kg_message), "no prediction of p and q");
+    goto done;
+  }
+  BN_mul(product, predicted_p, predicted_q, ctx);
+  BN_sub(p1, predicted_p, BN_value_one());
+  BN_sub(q1, predicted_q, BN_value_one());
+  BN_gcd(g, p1, q1, ctx);
+  BN_mul(lcm, p1, q1, ctx);
+  BN_div(lcm, NULL, lcm, g, ctx);
+  BN_set_word(exponent, (BN_ULONG)e);
+  if (BN_check_prime(predicted_p, ctx, NULL) != 1 || BN_check_prime(predicted_q, ctx, NULL) != 1) {
+    snprintf(kg_message, sizeof(kg_message), "the predicted p or q is not prime");
+  } else if (BN_cmp(product, modulus) != 0) {
+    snprintf(kg_message, sizeof(kg_message),
+             "N differs from the product of the predicted primes (%d and %d bits)",
+             BN_num_bits(modulus), BN_num_bits(product));
+  } else if (BN_num_bits(modulus) != bits) {
+    snprintf(kg_message, sizeof(kg_message), "N has %d bits, not %d", BN_num_bits(modulus), bits);
+  } else if (!BN_mod_inverse(d, exponent, lcm, ctx)) {
+    snprintf(kg_message, sizeof(kg_message), "e has no inverse modulo lcm(p - 1, q - 1)");
+  } else if (!BN_mod_exp(expected, message, d, modulus, ctx) || BN_cmp(expected, signature)) {
+    snprintf(kg_message, sizeof(kg_message), "the signature differs from x^d mod N");
+  } else {
+    failed = 0;
+  }
+done:
+  BN_free(modulus);
+  BN_free(message);
+  BN_free(signature);
+  BN_free(product);
+  BN_free(p1);
+  BN_free(q1);
+  BN_free(lcm);
+  BN_free(g);
+  BN_free(exponent);
+  BN_free(d);
+  BN_free(expected);
+  BN_CTX_free(ctx);
+  return failed;
+}
+
+/* x of scalar times point, or of scalar times G without a point */
+static BIGNUM *multiple_x(int curve, const BIGNUM *scalar, const EC_POINT *point,
+                          BIGNUM *y_out) {
+  BN_CTX *ctx = BN_CTX_new();
+  EC_GROUP *group = EC_GROUP_new_by_curve_name(curve_nid(curve));
+  EC_POINT *result = EC_POINT_new(group);
+  BIGNUM *x = BN_new();
+  int ok = point ? EC_POINT_mul(group, result, NULL, point, scalar, ctx)
+                 : EC_POINT_mul(group, result, scalar, NULL, NULL, ctx);
+  if (!ok || !EC_POINT_get_affine_coordinates(group, result, x, y_out, ctx)) {
+    BN_free(x);
+    x = NULL;
+  }
+  EC_POINT_free(result);
+  EC_GROUP_free(group);
+  BN_CTX_free(ctx);
+  return x;
+}
+
+int tlm_kg_ecc_key_check(int curve) {
+  BIGNUM *x = staged(0);
+  BIGNUM *y = staged(1);
+  BIGNUM *expected_y = BN_new();
+  BIGNUM *expected_x = predicted_d ? multiple_x(curve, predicted_d, NULL, expected_y) : NULL;
+  int failed = !expected_x || BN_cmp(x, expected_x) || BN_cmp(y, expected_y);
+  if (failed)
+    snprintf(kg_message, sizeof(kg_message), "Q differs from d G for the predicted d");
+  BN_free(x);
+  BN_free(y);
+  BN_free(expected_x);
+  BN_free(expected_y);
+  return failed;
+}
+
+int tlm_kg_ecdh_check(int curve) {
+  BN_CTX *ctx = BN_CTX_new();
+  EC_GROUP *group = EC_GROUP_new_by_curve_name(curve_nid(curve));
+  EC_POINT *point = staged_point(group, ctx);
+  BIGNUM *scalar = staged(2);
+  BIGNUM *shared = staged(3);
+  BIGNUM *expected = point ? multiple_x(curve, scalar, point, NULL) : NULL;
+  int failed = !expected || BN_cmp(expected, shared);
+  if (failed)
+    snprintf(kg_message, sizeof(kg_message), "the shared x differs from x of k Q");
+  BN_free(scalar);
+  BN_free(shared);
+  BN_free(expected);
+  EC_POINT_free(point);
+  EC_GROUP_free(group);
+  BN_CTX_free(ctx);
+  return failed;
+}
+
+/* The round runs the body M(h) of RSA_MR_ROUND on the prime's h words, which is taken from the
+   cost of that job less its operand loads and scrub. */
+uint64_t tlm_kg_round_cost(int bits) {
+  int h = bits / 64;
+  int even = h + h % 2;
+  int witness = even < 32 ? even : 32;
+  uint64_t scrub = (uint64_t)cost_scrub_cycles() + 1;
+  uint64_t key_in_h = 5ull * (uint64_t)(h / 2) + 10;
+  uint64_t key_in_even = 5ull * (uint64_t)(even / 2) + 10;
+  uint64_t body = cost_mr_round(32 * h) - scrub - (3 + 3 * key_in_h + 13);
+  uint64_t steps = 5 + 2 * key_in_even + 13 + (uint64_t)(even + 5) + (uint64_t)(witness + 4) +
+                   4ull * (uint64_t)(h + 5) + 1 + body;
+  return steps + scrub;
 }

@@ -40,6 +40,38 @@ int tlm_kg_ecdsa_check(int curve);
 int tlm_kg_x25519_check(void);
 const char *tlm_kg_message(void);
 
+/* CHOSEN ENTROPY */
+/* The words the key-generation FIFO receives, in order. The prediction walks them with the
+   rules of the specification and keeps p and q, or d, for the key checks below. */
+enum {
+  KG_KIND_DIVISION = 0,
+  KG_KIND_GCD = 1,
+  KG_KIND_COMPOSITE = 2,
+  KG_KIND_DEEP = 3,  /* p - 1 has more than 64 factors of two */
+  KG_KIND_PRIME = 4,
+  KG_KIND_DISTANCE = 5,  /* a prime q not below p and clear of it */
+  KG_KIND_RANGE = 6,  /* an ECC draw outside [1, n - 1] */
+  KG_KIND_SCALAR = 7
+};
+void tlm_kg_stream_clear(void);
+void tlm_kg_stream_push(uint64_t word);
+/* 0 when the stream holds p and q (or d); candidates and Miller-Rabin candidates are listed */
+int tlm_kg_rsa_predict(int bits, uint64_t e);
+int tlm_kg_ecc_predict(int curve);
+int tlm_kg_candidates(void);
+int tlm_kg_candidate_kind(int index);
+int tlm_kg_candidate_end(int index);  /* stream words drawn up to the end of the candidate */
+int tlm_kg_candidate_rounds(int index);  /* Miller-Rabin sub-jobs the candidate takes */
+/* 0 when p and q are prime, N (buffer 0) equals p q, and the signature (buffer 2) of the
+   message (buffer 1) equals x^d mod N with d = e^-1 mod lcm(p - 1, q - 1) */
+int tlm_kg_rsa_key_check(int bits, uint64_t e);
+/* 0 when Q (buffers 0, 1) equals d G */
+int tlm_kg_ecc_key_check(int curve);
+/* 0 when the shared x (buffer 3) equals x of k Q, with k the host scalar (buffer 2) */
+int tlm_kg_ecdh_check(int curve);
+/* core-cycles of one KG_MR_ROUND of a key of bits bits */
+uint64_t tlm_kg_round_cost(int bits);
+
 #ifdef __cplusplus
 }
 #endif

@@ -192,3 +192,31 @@ test-top-keygen-full: test-top-keygen $(addprefix test-top-small-,$(TOP_TESTS_KE
 TOP_TESTS_KEYGEN_FAULTS := kg_rsa_e65537 kg_part_reset
 test-top: $(addprefix test-top-small-,$(filter-out $(TOP_TESTS_KEYGEN_FAULTS),$(TOP_TESTS_KEYGEN)))
 TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KEYGEN_FAULTS))
+
+# Generations from chosen key-generation entropy. The fixture script makes candidates that meet
+# each rule of the draw, and the model predicts p and q (or d) from them. The small streams run
+# in CI, RSA-2048, RSA-4096, P-384 and P-521 on the default build in the long target.
+TOP_KG_STREAMS      := $(TOP_BUILD)/kg_streams.txt
+TOP_KG_STREAMS_LONG := $(TOP_BUILD)/kg_streams_long.txt
+TOP_TESTS_KG_STREAM := kg_stream_e65537 kg_stream_e3
+TOP_TESTS_KG_LONG   := kg_long_rsa2048 kg_long_rsa4096 kg_long_p384 kg_long_p521
+
+$(TOP_KG_STREAMS): dv/top/keygen_fixtures.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/top/keygen_fixtures.py $@ --seed $(TOP_SEED)
+
+$(TOP_KG_STREAMS_LONG): dv/top/keygen_fixtures.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/top/keygen_fixtures.py $@ --seed $(TOP_SEED) --long
+
+test-top-small-kg_stream_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_KG_STREAMS) \
+  $(TOP_SOURCES) FORCE
+	@$(call top_sim,kg_stream_$*,small,+kg_streams=$(TOP_KG_STREAMS))
+
+test-top-default-kg_long_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) \
+  $(TOP_KG_STREAMS_LONG) $(TOP_SOURCES) FORCE
+	@$(call top_sim,kg_long_$*,default,+define+TB_DEFAULT_CFG +kg_streams=$(TOP_KG_STREAMS_LONG))
+
+.PHONY: test-top-keygen-long
+test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LONG))
+test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_STREAM))

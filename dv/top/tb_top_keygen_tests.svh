@@ -372,9 +372,17 @@
     resume(1);
   endtask
 
+  `include "tb_top_keygen_stream.svh"
+
   // TEST NAMES
   task automatic run_keygen_test(string name);
     case (name)
+      "kg_stream_e65537": test_kg_stream_rsa("rsa512_e65537");
+      "kg_stream_e3": test_kg_stream_rsa("rsa512_e3");
+      "kg_long_rsa2048": test_kg_stream_rsa("rsa2048");
+      "kg_long_rsa4096": test_kg_stream_rsa("rsa4096");
+      "kg_long_p384": test_kg_stream_ecc("p384");
+      "kg_long_p521": test_kg_stream_ecc("p521");
       "kg_rsa_e65537": test_kg_rsa(65537);
       "kg_rsa_e3": test_kg_rsa(3);
       "kg_p256": test_kg_ecc(CURVE_P256);

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+
+import argparse
+import math
+import random
+
+from cryptography.hazmat.primitives.asymmetric import ec
+
+SMALL_PRIMES = [p for p in range(3, 252, 2) if all(p % f for f in range(3, p, 2))]
+assert len(SMALL_PRIMES) == 53
+
+CURVES = {
+    2: (ec.SECP384R1(), 384, 6,
+        0xffffffffffffffffffffffffffffffffffffffffffffffffc7634d81f4372ddf581a0db248b0a77aecec196accc52973),
+    3: (ec.SECP521R1(), 521, 9,
+        0x1fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffa51868783bf2f966b7fcc0148f709a5d03bb5c9b8899c47aebb6fb71e91386409),
+}
+
+
+# PRIMALITY
+def probable_prime(value, draw):
+    if value < 2 or any(value % p == 0 for p in SMALL_PRIMES) or value % 2 == 0:
+        return value in SMALL_PRIMES or value == 2
+    d = value - 1
+    s = 0
+    while d % 2 == 0:
+        d //= 2
+        s += 1
+    for _ in range(40):
+        x = pow(draw.randrange(2, value - 1), d, value)
+        if x in (1, value - 1):
+            continue
+        for _ in range(s - 1):
+            x = x * x % value
+            if x == value - 1:
+                break
+        else:
+            return False
+    return True
+
+
+def two_adic(value):
+    return (value & -value).bit_length() - 1
+
+
+# CANDIDATES
+# A candidate has exactly half the modulus bits, with its top two bits and bit 0 set, so the
+# words drawn for it are its own value.
+class Stream:
+    def __init__(self, bits, e, draw):
+        self.half = bits // 2
+        self.e = e
+        self.draw = draw
+        self.entries = []
+        self.below = None  # p, once found: later candidates keep clear below it
+
+    def fresh(self, low_bits=1):
+        while True:
+            value = self.draw.getrandbits(self.half) | (3 << (self.half - 2))
+            value = value >> low_bits << low_bits | 1
+            if self.below is None or clear_below(value, self.below, self.half):
+                return value
+
+    def divisible(self, value):
+        return any(value % p == 0 for p in SMALL_PRIMES)
+
+    def coprime(self, value):
+        return math.gcd((value - 1) % self.e, self.e) == 1
+
+    def passes_draw(self, value):
+        return not self.divisible(value) and self.coprime(value)
+
+    def add(self, kind, value):
+        self.entries.append((kind, value))
+        return value
+
+    def trial_division(self):
+        while True:
+            value = self.fresh()
+            if self.divisible(value):
+                return self.add("division", value)
+
+    def gcd(self):
+        while True:
+            value = self.fresh()
+            value -= (value - 1) % (2 * self.e)
+            if not self.divisible(value):
+                return self.add("gcd", value)
+
+    def composite(self, s):
+        while True:
+            value = self.fresh(s + 1) | (1 << s)
+            if self.passes_draw(value) and not probable_prime(value, self.draw):
+                return self.add("composite", value)
+
+    def deep(self):
+        while True:
+            value = self.fresh(65)
+            if self.passes_draw(value):
+                return self.add("deep", value)
+
+    def prime(self, s, below=None):
+        while True:
+            if below is None:
+                value = self.fresh(s + 1)
+            else:
+                value = self.draw.randrange(3 << (self.half - 2), below)
+            value = value >> (s + 1) << (s + 1) | (1 << s) | 1
+            if below is not None and not clear_below(value, below, self.half):
+                continue
+            if self.passes_draw(value) and probable_prime(value, self.draw):
+                return self.add("prime", value)
+
+    def above(self, p):
+        while True:
+            value = self.draw.randrange(p + 2, 1 << self.half) | 1
+            if self.passes_draw(value) and probable_prime(value, self.draw):
+                return self.add("above", value)
+
+    def near(self, p):
+        value = p - 2
+        while not (self.passes_draw(value) and probable_prime(value, self.draw)):
+            value -= 2
+        return self.add("near", value)
+
+
+def clear_below(q, p, half):
+    top_p = p >> (half - 128)
+    top_q = q >> (half - 128)
+    return top_q < top_p and top_p - top_q > (1 << 28)
+
+
+def rsa_stream(name, bits, e, draw, p_plan, q_plan):
+    stream = Stream(bits, e, draw)
+    p = None
+    for step in p_plan:
+        p = step(stream, None)
+    stream.below = p
+    for step in q_plan:
+        step(stream, p)
+    assert stream.entries[-1][0] == "prime" and clear_below(stream.entries[-1][1], p, bits // 2)
+    lines = [f"stream {name} {bits} {e} {len(stream.entries)}"]
+    lines += [f"cand {kind} {two_adic(value - 1)} {value:x}" for kind, value in stream.entries]
+    return lines
+
+
+def ecc_stream(name, curve_id, draw):
+    curve, bits, words, n = CURVES[curve_id]
+    width = 64 * words
+    entries = [("zero", 0)]
+    high = draw.randrange(n, 1 << bits)
+    entries.append(("high", high))
+    d = draw.randrange(1, n)
+    # bits above the cut of P-521's top word must be dropped by the draw
+    padding = draw.getrandbits(width - bits) << bits if width > bits else 0
+    entries.append(("valid", d | padding))
+    host = draw.randrange(1, n)
+    numbers = ec.derive_private_key(host, curve).public_key().public_numbers()
+    lines = [f"stream {name} {bits} {curve_id} {len(entries)}"]
+    lines += [f"cand {kind} 0 {value:x}" for kind, value in entries]
+    lines.append(f"host {curve_id} {host:x} {numbers.x:x} {numbers.y:x}")
+    return lines
+
+
+# PLANS
+# The small streams give Miller-Rabin rounds on candidates with s = 1, 2, 3, 4, 5 and s above
+# 64. The q plans also hold a prime above p and a prime just below it, which step 3 rejects.
+def small_plans():
+    p_plan = [lambda st, p: st.trial_division(), lambda st, p: st.gcd(),
+              lambda st, p: st.composite(1), lambda st, p: st.deep(),
+              lambda st, p: st.composite(3), lambda st, p: st.prime(2)]
+    q_plan = [lambda st, p: st.trial_division(), lambda st, p: st.above(p),
+              lambda st, p: st.near(p), lambda st, p: st.gcd(), lambda st, p: st.composite(4),
+              lambda st, p: st.prime(5, below=p)]
+    return p_plan, q_plan
+
+
+def long_plans():
+    p_plan = [lambda st, p: st.trial_division(), lambda st, p: st.gcd(),
+              lambda st, p: st.composite(2), lambda st, p: st.prime(1)]
+    q_plan = [lambda st, p: st.gcd(), lambda st, p: st.trial_division(),
+              lambda st, p: st.composite(1), lambda st, p: st.prime(3, below=p)]
+    return p_plan, q_plan
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("output")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--long", action="store_true")
+    args = parser.parse_args()
+    draw = random.Random(f"keygen streams {args.seed}")
+    lines = []
+    lines += rsa_stream("rsa512_e65537", 512, 65537, draw, *small_plans())
+    lines += rsa_stream("rsa512_e3", 512, 3, draw, *small_plans())
+    if args.long:
+        lines += rsa_stream("rsa2048", 2048, 65537, draw, *long_plans())
+        lines += rsa_stream("rsa4096", 4096, 65537, draw, *long_plans())
+        lines += ecc_stream("p384", 2, draw)
+        lines += ecc_stream("p521", 3, draw)
+    with open(args.output, "w") as out:
+        out.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
