@@ -918,7 +918,10 @@ int tlm_expected_status(int part, int tag) {
 
 void tlm_set_expected_status(int part, int tag, int status) {
   job_t *job = find_job(part, (uint32_t)tag, 1);
-  if (job) job->status = status;
+  if (!job) return;
+  job->status = status;
+  /* KEY_STATE is given by validation, before any core */
+  if (status == 0x10) job->uses_core = 0;
 }
 
 int tlm_result_words(int part, int tag) {

@@ -220,3 +220,12 @@ test-top-default-kg_long_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES
 .PHONY: test-top-keygen-long
 test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LONG))
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_STREAM))
+
+# Records rewritten under a queued signature, and the light-load bound while a generation and
+# its partition's signatures hold every core. The generation and import rewrites find a fault
+# of the design (the record is not marked as being written) and are listed in the known issues.
+TOP_TESTS_KG_REWRITE := kg_rewrite_zeroize kg_light_load
+TOP_TESTS_KG_REWRITE_FAULTS := kg_rewrite_generation kg_rewrite_import
+test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE))
+TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE_FAULTS))
+test-top-keygen-long: test-top-default-kg_light_load_long

@@ -373,6 +373,7 @@
   endtask
 
   `include "tb_top_keygen_stream.svh"
+  `include "tb_top_keygen_k2.svh"
 
   // TEST NAMES
   task automatic run_keygen_test(string name);
@@ -383,6 +384,11 @@
       "kg_long_rsa4096": test_kg_stream_rsa("rsa4096");
       "kg_long_p384": test_kg_stream_ecc("p384");
       "kg_long_p521": test_kg_stream_ecc("p521");
+      "kg_rewrite_generation": test_kg_rewrite(REWRITE_GENERATION);
+      "kg_rewrite_import": test_kg_rewrite(REWRITE_IMPORT);
+      "kg_rewrite_zeroize": test_kg_rewrite(REWRITE_ZEROIZE);
+      "kg_light_load": test_kg_light_load(512, 1'b1);
+      "kg_light_load_long": test_kg_light_load(2048, 1'b0);
       "kg_rsa_e65537": test_kg_rsa(65537);
       "kg_rsa_e3": test_kg_rsa(3);
       "kg_p256": test_kg_ecc(CURVE_P256);
