@@ -119,6 +119,22 @@
   int          feed_rounds_checked;
   int          feed_subjobs;
 
+  bit          feed_prep_of_core[CFG.num_cores];
+
+  // KG_RSA_PREP from the cost table of the specification (eight PEs, scrub of the default
+  // build), moved to the scrub of this build
+  function automatic longint prep_cost(int bits);
+    longint table_cost;
+    case (bits)
+      512: table_cost = 74_008;
+      1024: table_cost = 236_612;
+      2048: table_cost = 945_976;
+      4096: table_cost = 5_998_224;
+      default: table_cost = -1;
+    endcase
+    return table_cost - 1_025 + longint'(tlm_scrub_cycles());
+  endfunction
+
   function automatic int witness_words(int bits);
     int words = (bits + 127) / 128;
     return words < 16 ? words : 16;
@@ -221,10 +237,13 @@
 
   // OBSERVATION OF THE SUB-JOBS
   // A round's core-busy cycles must equal the cost function whatever s of its candidate, and
-  // its outcome on core_done (1 for a pass) must follow the model's kind of the candidate.
+  // the preparation's its figure in the cost table. The request's charged field must be their
+  // sum (match_keygen_record). A round's outcome on core_done (1 for a pass) must follow the
+  // model's kind of the candidate.
   function automatic void feed_dispatch(int c, dispatch_t info);
     int round;
     feed_subjobs++;
+    feed_prep_of_core[c] = info.job.opcode == OP_KG_RSA_PREP;
     if (info.job.opcode != OP_KG_MR_ROUND) begin
       feed_fill[c] -= info.job.opcode == OP_KG_RSA_PREP ? 3 : 1;
       feed_round_of_core[c] = -1;
@@ -243,6 +262,13 @@
     int round = feed_round_of_core[c];
     int candidate;
     bit passes;
+    if (feed_prep_of_core[c] && feed_rsa) begin
+      if (longint'(info.used) != prep_cost(feed_bits))
+        fail($sformatf("KG_RSA_PREP held core %0d for %0d cycles, cost %0d", c, info.used,
+                       prep_cost(feed_bits)));
+      else pass_check();
+      feed_prep_of_core[c] = 1'b0;
+    end
     if (round < 0 || round >= feed_round_candidate.size()) return;
     candidate = feed_round_candidate[round];
     passes = tlm_kg_candidate_kind(candidate) == 4;
