@@ -3,6 +3,7 @@
 
 import argparse
 import ctypes
+import math
 import random
 import sys
 
@@ -102,6 +103,68 @@ def main():
         stage(1, peer_scalar, 4)
         stage(2, shared ^ tamper, 4)
         expect(lib.tlm_kg_x25519_check(), wanted, f"X25519 tamper {tamper}")
+
+    # prediction from a chosen stream: a candidate that 3 divides, then the larger fixture prime
+    # as p and the smaller as q, most significant word first
+    lib.tlm_kg_rsa_predict.argtypes = [ctypes.c_int, ctypes.c_uint64]
+    lib.tlm_kg_rsa_key_check.argtypes = [ctypes.c_int, ctypes.c_uint64]
+    lib.tlm_kg_stream_push.argtypes = [ctypes.c_uint64]
+    lib.tlm_kg_round_cost.restype = ctypes.c_uint64
+
+    def push(value, words):
+        for i in reversed(range(words)):
+            lib.tlm_kg_stream_push((value >> (64 * i)) & (2**64 - 1))
+
+    for p, q, e in pairs:
+        p, q = max(p, q), min(p, q)
+        if (p >> 128) - (q >> 128) <= 1 << 28 or (p - 1) % e == 0 or (q - 1) % e == 0:
+            continue
+        divisible = 1
+        while divisible % 3:
+            divisible = rng.getrandbits(256) | (3 << 254) | 1
+        lib.tlm_kg_stream_clear()
+        for value in (divisible, p, q):
+            push(value, 4)
+        expect(lib.tlm_kg_rsa_predict(512, e), True, f"prediction e = {e}")
+        kinds = [lib.tlm_kg_candidate_kind(i) for i in range(lib.tlm_kg_candidates())]
+        expect(0 if kinds == [0, 4, 4] else 1, True, f"candidate kinds {kinds}")
+        d = pow(e, -1, (p - 1) * (q - 1) // math.gcd(p - 1, q - 1))
+        message = rng.randrange(2, p * q)
+        for tamper, wanted in ((0, True), (2, False)):
+            lib.tlm_kg_clear()
+            stage(0, p * q + tamper, 8)
+            stage(1, message, 8)
+            stage(2, pow(message, d, p * q), 8)
+            expect(lib.tlm_kg_rsa_key_check(512, e), wanted, f"predicted key tamper {tamper}")
+
+    # ECC prediction after a zero draw, and ECDH against a host key
+    for curve, group in CURVES.items():
+        words = (group.key_size + 63) // 64
+        d = rng.randrange(1, 1 << (group.key_size - 1))
+        point = ec.derive_private_key(d, group).public_key().public_numbers()
+        lib.tlm_kg_stream_clear()
+        push(0, words)
+        push(d, words)
+        expect(lib.tlm_kg_ecc_predict(curve), True, f"curve {curve} prediction")
+        host = ec.derive_private_key(rng.randrange(1, 1 << (group.key_size - 1)), group)
+        shared = int.from_bytes(host.exchange(ec.ECDH(), ec.derive_private_key(d, group)
+                                              .public_key()), "big")
+        for tamper, wanted in ((0, True), (1, False)):
+            lib.tlm_kg_clear()
+            stage(0, point.x, words)
+            stage(1, point.y ^ tamper, words)
+            expect(lib.tlm_kg_ecc_key_check(curve), wanted, f"curve {curve} Q tamper {tamper}")
+            stage(1, point.y, words)
+            stage(2, host.private_numbers().private_value, words)
+            stage(3, shared ^ tamper, words)
+            expect(lib.tlm_kg_ecdh_check(curve), wanted, f"curve {curve} ECDH tamper {tamper}")
+
+    # the key-generation round against the cost table (default build)
+    lib.tlm_init(8, 4, 8, 4096)
+    lib.tlm_set_import_computes_n(1)
+    for bits, cost in ((512, 20492), (1024, 61046), (2048, 234278), (4096, 1477566)):
+        seen = lib.tlm_kg_round_cost(bits)
+        expect(0 if seen == cost else 1, True, f"round cost {bits}: {seen}, table {cost}")
 
     print(f"tlm keygen: {passed} passed, {failed} failed")
     return 1 if failed or passed == 0 else 0
