@@ -209,8 +209,8 @@ $(TOP_KG_STREAMS_LONG): dv/top/keygen_fixtures.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/top/keygen_fixtures.py $@ --seed $(TOP_SEED) --long
 
-test-top-small-kg_stream_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_KG_STREAMS) \
-  $(TOP_SOURCES) FORCE
+test-top-small-kg_stream_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) \
+  $(TOP_KG_STREAMS) $(TOP_SOURCES) FORCE
 	@$(call top_sim,kg_stream_$*,small,+kg_streams=$(TOP_KG_STREAMS))
 
 test-top-default-kg_long_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) \

@@ -1,7 +1,7 @@
   // RECORD REWRITES
   // A signature is queued on a record, then the same partition rewrites the record by a
-  // generation, an import or a zeroization, and a second signature names it. Both cores are
-  // held by two long jobs of partition 1 while partition 0's descriptors are read, so the first
+  // generation, an import or a zeroization, and a second signature names it. Every core is
+  // held by a long job of partition 1 while partition 0's descriptors are read, so the first
   // signature waits on chip and the rewrite is accepted before it runs. Expected:
   // - the first signature completes with OK and the old key's result (the model signs with the
   //   record as it was when the signature was accepted),
@@ -57,7 +57,8 @@
         wide_t fields[6] = '{new_key.p, new_key.q, new_key.dp, new_key.dq, new_key.qinv,
                              new_key.e};
         words = new[5 * half + 1];
-        for (int f = 0; f < 5; f++) for (int i = 0; i < half; i++) words[f*half+i] = fields[f][64*i+:64];
+        for (int f = 0; f < 5; f++)
+          for (int i = 0; i < half; i++) words[f*half+i] = fields[f][64*i+:64];
         words[5*half] = fields[5][63:0];
         desc.slot = slot;
         desc.src[0] = place_words(0, words, 5 * half + 1);
@@ -191,7 +192,7 @@
       fail("the P-256 sub-job was never dispatched");
     end else begin
       first = first_free_after(light_accept);
-      $display("top: light-load P-256 sub-job dispatched %0d cycles after its request, %0d after the first core end that followed it",
+      $display("top: light-load sub-job %0d cycles after the request, %0d after a core end",
                light_dispatch - light_accept, light_dispatch - first);
       // a dispatch before the latest ready cycle meets the bound whatever the cores do after it
       if (light_dispatch > light_accept + 40_000) begin
