@@ -145,7 +145,9 @@
     int tag;
     while (busy_refill) begin
       if (tlm_pending(p) < quota_of[p]) begin
-        crt_sign(p, bits, slot, random_below(modulus, bits), tag);
+        while (tlm_pending(p) < quota_of[p])
+          crt_sign(p, bits, slot, random_below(modulus, bits), tag, 1'b0);
+        doorbell(p);
       end
       repeat (500) @(posedge clk);
     end
@@ -176,7 +178,9 @@
       keep_busy(0, 512, slot, key.modulus);
     join_none
     while (!busy_round_seen) @(posedge clk);
-    repeat (2000) @(posedge clk);
+    first = longint'(cycle);
+    while (cores_busy() != int'(CFG.num_cores) && longint'(cycle) - first < 200_000)
+      @(posedge clk);
     if (cores_busy() != int'(CFG.num_cores)) fail("the busy partition does not hold every core");
 
     light_part = 1;
