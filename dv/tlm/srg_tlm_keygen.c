@@ -640,7 +640,8 @@ int tlm_kg_ecc_predict(int curve) {
     BIGNUM *value = drawn(at, words);
     at += words;
     if (curve == CURVE_P521) BN_mask_bits(value, 521);
-    int valid = !BN_is_zero(value) && BN_cmp(value, order) < 0;
+    /* an X25519 scalar is drawn once and clamped by the function itself */
+    int valid = curve == CURVE_X25519 || (!BN_is_zero(value) && BN_cmp(value, order) < 0);
     note(valid ? KG_KIND_SCALAR : KG_KIND_RANGE, at, 0);
     if (valid) keep(&predicted_d, value);
     BN_free(value);
@@ -742,6 +743,34 @@ int tlm_kg_ecc_key_check(int curve) {
   BN_free(y);
   BN_free(expected_x);
   BN_free(expected_y);
+  return failed;
+}
+
+int tlm_kg_x25519_key_check(void) {
+  unsigned char scalar[32];
+  unsigned char base[32] = {9};
+  unsigned char expected[32];
+  unsigned char seen[32];
+  size_t length = sizeof(expected);
+  int failed = 1;
+  if (!predicted_d || BN_bn2lebinpad(predicted_d, scalar, 32) != 32) {
+    snprintf(kg_message, sizeof(kg_message), "no predicted X25519 scalar");
+    return 1;
+  }
+  staged_bytes(0, seen);
+  EVP_PKEY *own = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, NULL, scalar, 32);
+  EVP_PKEY *peer = EVP_PKEY_new_raw_public_key(EVP_PKEY_X25519, NULL, base, 32);
+  EVP_PKEY_CTX *ctx = own ? EVP_PKEY_CTX_new(own, NULL) : NULL;
+  if (!ctx || !peer || EVP_PKEY_derive_init(ctx) != 1 || EVP_PKEY_derive_set_peer(ctx, peer) != 1 ||
+      EVP_PKEY_derive(ctx, expected, &length) != 1)
+    snprintf(kg_message, sizeof(kg_message), "libcrypto refused the X25519 base multiplication");
+  else if (memcmp(expected, seen, 32) != 0)
+    snprintf(kg_message, sizeof(kg_message), "u differs from X25519 of the predicted scalar");
+  else
+    failed = 0;
+  EVP_PKEY_CTX_free(ctx);
+  EVP_PKEY_free(own);
+  EVP_PKEY_free(peer);
   return failed;
 }
 

@@ -67,6 +67,8 @@ int tlm_kg_candidate_rounds(int index);  /* Miller-Rabin sub-jobs the candidate 
 int tlm_kg_rsa_key_check(int bits, uint64_t e);
 /* 0 when Q (buffers 0, 1) equals d G */
 int tlm_kg_ecc_key_check(int curve);
+/* 0 when u (buffer 0) is X25519 of the predicted scalar and 9 */
+int tlm_kg_x25519_key_check(void);
 /* 0 when the shared x (buffer 3) equals x of k Q, with k the host scalar (buffer 2) */
 int tlm_kg_ecdh_check(int curve);
 /* core-cycles of one KG_MR_ROUND of a key of bits bits */

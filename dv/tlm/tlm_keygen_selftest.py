@@ -159,6 +159,19 @@ def main():
             stage(3, shared ^ tamper, words)
             expect(lib.tlm_kg_ecdh_check(curve), wanted, f"curve {curve} ECDH tamper {tamper}")
 
+    # X25519: the single draw, most significant word first, is the scalar before clamping
+    scalar = rng.getrandbits(256)
+    own = x25519.X25519PrivateKey.from_private_bytes(scalar.to_bytes(32, "little"))
+    public_u = int.from_bytes(
+        own.public_key().public_bytes(raw, serialization.PublicFormat.Raw), "little")
+    lib.tlm_kg_stream_clear()
+    push(scalar, 4)
+    expect(lib.tlm_kg_ecc_predict(4), True, "X25519 prediction")
+    for tamper, wanted in ((0, True), (1, False)):
+        lib.tlm_kg_clear()
+        stage(0, public_u ^ tamper, 4)
+        expect(lib.tlm_kg_x25519_key_check(), wanted, f"X25519 u tamper {tamper}")
+
     # the key-generation round against the cost table (default build)
     lib.tlm_init(8, 4, 8, 4096)
     lib.tlm_set_import_computes_n(1)

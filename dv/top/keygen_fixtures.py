@@ -10,6 +10,8 @@ SMALL_PRIMES = [p for p in range(3, 252, 2) if all(p % f for f in range(3, p, 2)
 assert len(SMALL_PRIMES) == 53
 
 CURVES = {
+    1: (ec.SECP256R1(), 256, 4,
+        0xffffffff00000000ffffffffffffffffbce6faada7179e84f3b9cac2fc632551),
     2: (ec.SECP384R1(), 384, 6,
         0xffffffffffffffffffffffffffffffffffffffffffffffffc7634d81f4372ddf581a0db248b0a77aecec196accc52973),
     3: (ec.SECP521R1(), 521, 9,
@@ -144,6 +146,10 @@ def rsa_stream(name, bits, e, draw, p_plan, q_plan):
     return lines
 
 
+def x25519_stream(name, draw):
+    return [f"stream {name} 255 4 1", f"cand valid 0 {draw.getrandbits(256):x}"]
+
+
 def ecc_stream(name, curve_id, draw):
     curve, bits, words, n = CURVES[curve_id]
     width = 64 * words
@@ -193,6 +199,8 @@ def main():
     lines = []
     lines += rsa_stream("rsa512_e65537", 512, 65537, draw, *small_plans())
     lines += rsa_stream("rsa512_e3", 512, 3, draw, *small_plans())
+    lines += ecc_stream("p256", 1, draw)
+    lines += x25519_stream("x25519", draw)
     if args.long:
         lines += rsa_stream("rsa2048", 2048, 65537, draw, *long_plans())
         lines += rsa_stream("rsa4096", 4096, 65537, draw, *long_plans())

@@ -198,7 +198,7 @@ TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KEYGEN_FAULTS))
 # in CI, RSA-2048, RSA-4096, P-384 and P-521 on the default build in the long target.
 TOP_KG_STREAMS      := $(TOP_BUILD)/kg_streams.txt
 TOP_KG_STREAMS_LONG := $(TOP_BUILD)/kg_streams_long.txt
-TOP_TESTS_KG_STREAM := kg_stream_e65537 kg_stream_e3
+TOP_TESTS_KG_STREAM := kg_stream_e65537 kg_stream_e3 kg_stream_p256 kg_stream_x25519
 TOP_TESTS_KG_LONG   := kg_long_rsa2048 kg_long_rsa4096 kg_long_p384 kg_long_p521
 
 $(TOP_KG_STREAMS): dv/top/keygen_fixtures.py

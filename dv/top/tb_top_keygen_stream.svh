@@ -10,6 +10,7 @@
   import "DPI-C" function int tlm_kg_rsa_key_check(int bits, longint unsigned e);
   import "DPI-C" function int tlm_kg_ecc_key_check(int curve);
   import "DPI-C" function int tlm_kg_ecdh_check(int curve);
+  import "DPI-C" function int tlm_kg_x25519_key_check();
   import "DPI-C" function longint unsigned tlm_kg_round_cost(int bits);
 
   typedef struct {
@@ -430,7 +431,8 @@
 
   // ECC: the model predicts d as the first draw in [1, n - 1]. Q = d G is checked on the
   // returned public key, then an ECDSA signature is verified by libcrypto and an ECDH with a
-  // host key is compared with the host's own view.
+  // host key is compared with the host's own view. An X25519 scalar is the single draw, and
+  // u is checked against libcrypto's function of it and 9, then used in an exchange.
   task automatic test_kg_stream_ecc(string name);
     kg_stream_t stream;
     kg_request_t request;
@@ -449,13 +451,19 @@
     if (!kg_returned(request)) return;
     tlm_kg_clear();
     stage_memory(0, request.dst, curve_words(request.curve));
-    stage_memory(1, request.dst + 40'(8 * curve_words(request.curve)), curve_words(request.curve));
-    if (tlm_kg_ecc_key_check(int'(request.curve)) != 0)
-      fail($sformatf("%s: %s", name, tlm_kg_message()));
-    else pass_check();
+    if (request.curve == CURVE_X25519) begin
+      if (tlm_kg_x25519_key_check() != 0) fail($sformatf("%s: %s", name, tlm_kg_message()));
+      else pass_check();
+    end else begin
+      stage_memory(1, request.dst + 40'(8 * curve_words(request.curve)),
+                   curve_words(request.curve));
+      if (tlm_kg_ecc_key_check(int'(request.curve)) != 0)
+        fail($sformatf("%s: %s", name, tlm_kg_message()));
+      else pass_check();
+    end
     use_record(request, 0);
     doorbell(0);
-    kg_wait(100_000_000, "ECDSA signature with the new key");
-    ecdh_and_check(request, stream);
+    kg_wait(100_000_000, "a job with the new key");
+    if (request.curve != CURVE_X25519) ecdh_and_check(request, stream);
     check_pause(0);
   endtask

@@ -380,6 +380,8 @@
     case (name)
       "kg_stream_e65537": test_kg_stream_rsa("rsa512_e65537");
       "kg_stream_e3": test_kg_stream_rsa("rsa512_e3");
+      "kg_stream_p256": test_kg_stream_ecc("p256");
+      "kg_stream_x25519": test_kg_stream_ecc("x25519");
       "kg_long_rsa2048": test_kg_stream_rsa("rsa2048");
       "kg_long_rsa4096": test_kg_stream_rsa("rsa4096");
       "kg_long_p384": test_kg_stream_ecc("p384");
