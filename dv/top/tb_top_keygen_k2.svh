@@ -140,13 +140,17 @@
     end
   end
 
-  // Keeps the busy partition's ring filled with signatures up to its quota.
-  task automatic keep_busy(int p, int bits, int slot, wide_t modulus);
+  // Keeps the busy partition's ring filled with signatures up to its quota. Two halves of one
+  // key never run at once, so the signatures alternate between two keys.
+  task automatic keep_busy(int p, int slots[2], key_fixture_t busy_keys[2]);
     int tag;
+    int which = 0;
     while (busy_refill) begin
       if (tlm_pending(p) < quota_of[p]) begin
-        while (tlm_pending(p) < quota_of[p])
-          crt_sign(p, bits, slot, random_below(modulus, bits), tag, 1'b0);
+        while (tlm_pending(p) < quota_of[p]) begin
+          crt_sign(p, 512, slots[which], random_below(busy_keys[which].modulus, 512), tag, 1'b0);
+          which = 1 - which;
+        end
         doorbell(p);
       end
       repeat (500) @(posedge clk);
@@ -154,28 +158,30 @@
   endtask
 
   task automatic test_kg_light_load(int bits, bit finish_generation);
-    key_fixture_t key;
+    key_fixture_t busy_keys[2];
     kg_request_t heavy;
     kg_request_t light;
     int tag;
-    int slot = SLOTS_PER_PART - 14;
+    int slots[2] = '{SLOTS_PER_PART - 28, SLOTS_PER_PART - 14};
     longint bound;
     longint first;
     kg_setup(2);
-    key = keys[key_index(512, 0)];
     set_quota(0, 8);
     watchdog_limit = 400_000_000;
     stall_limit = 40_000_000;
 
-    import_key(0, key, slot, tag);
-    kg_wait(2_000_000, "import of the busy partition's key");
+    for (int k = 0; k < 2; k++) begin
+      busy_keys[k] = keys[key_index(512, k)];
+      import_key(0, busy_keys[k], slots[k], tag);
+    end
+    kg_wait(2_000_000, "imports of the busy partition's keys");
 
     busy_part = 0;
     heavy = rsa_keygen(0, bits, 3);
     doorbell(0);
     busy_refill = 1'b1;
     fork
-      keep_busy(0, 512, slot, key.modulus);
+      keep_busy(0, slots, busy_keys);
     join_none
     while (!busy_round_seen) @(posedge clk);
     first = longint'(cycle);
