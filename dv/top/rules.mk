@@ -228,4 +228,8 @@ TOP_TESTS_KG_REWRITE := kg_rewrite_zeroize kg_light_load
 TOP_TESTS_KG_REWRITE_FAULTS := kg_rewrite_generation kg_rewrite_import
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE))
 TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE_FAULTS))
-test-top-keygen-long: test-top-default-kg_light_load_long
+
+# On the default build the busy partition generates an RSA-2048 key and is reset once the other
+# partition's P-256 key is made. With one key its signatures hold at most two cores.
+TOP_TESTS_KG_LOAD_LONG := kg_light_load_long kg_light_load_one_key_long
+test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LOAD_LONG))

@@ -141,15 +141,15 @@
   end
 
   // Keeps the busy partition's ring filled with signatures up to its quota. Two halves of one
-  // key never run at once, so the signatures alternate between two keys.
-  task automatic keep_busy(int p, int slots[2], key_fixture_t busy_keys[2]);
+  // key never run at once, so the signatures alternate between two keys to fill four cores.
+  task automatic keep_busy(int p, int slots[2], key_fixture_t busy_keys[2], int key_count);
     int tag;
     int which = 0;
     while (busy_refill) begin
       if (tlm_pending(p) < quota_of[p]) begin
         while (tlm_pending(p) < quota_of[p]) begin
           crt_sign(p, 512, slots[which], random_below(busy_keys[which].modulus, 512), tag, 1'b0);
-          which = 1 - which;
+          which = (which + 1) % key_count;
         end
         doorbell(p);
       end
@@ -157,7 +157,10 @@
     end
   endtask
 
-  task automatic test_kg_light_load(int bits, bit finish_generation);
+  // With one key the signatures hold at most two cores beside the generation's round, so the
+  // cores are not all busy at the request. The run is kept because it once raised a design
+  // assertion in the queue manager on the default build.
+  task automatic test_kg_light_load(int bits, bit finish_generation, int key_count = 2);
     key_fixture_t busy_keys[2];
     kg_request_t heavy;
     kg_request_t light;
@@ -181,13 +184,14 @@
     doorbell(0);
     busy_refill = 1'b1;
     fork
-      keep_busy(0, slots, busy_keys);
+      keep_busy(0, slots, busy_keys, key_count);
     join_none
     while (!busy_round_seen) @(posedge clk);
     first = longint'(cycle);
     while (cores_busy() != int'(CFG.num_cores) && longint'(cycle) - first < 200_000)
       @(posedge clk);
-    if (cores_busy() != int'(CFG.num_cores)) fail("the busy partition does not hold every core");
+    if (cores_busy() != int'(CFG.num_cores) && key_count > 1)
+      fail("the busy partition does not hold every core");
 
     light_part = 1;
     light = ecc_keygen(1, CURVE_P256);

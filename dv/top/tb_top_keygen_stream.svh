@@ -119,7 +119,6 @@
   longint      feed_round_cost;
   int          feed_rounds_checked;
   int          feed_subjobs;
-
   bit          feed_prep_of_core[CFG.num_cores];
 
   // KG_RSA_PREP from the cost table of the specification (eight PEs, scrub of the default

@@ -391,6 +391,7 @@
       "kg_rewrite_zeroize": test_kg_rewrite(REWRITE_ZEROIZE);
       "kg_light_load": test_kg_light_load(512, 1'b1);
       "kg_light_load_long": test_kg_light_load(2048, 1'b0);
+      "kg_light_load_one_key_long": test_kg_light_load(2048, 1'b0, 1);
       "kg_rsa_e65537": test_kg_rsa(65537);
       "kg_rsa_e3": test_kg_rsa(3);
       "kg_p256": test_kg_ecc(CURVE_P256);
