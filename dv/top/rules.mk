@@ -189,3 +189,44 @@ test-top-keygen: test-top-tlm test-top-tlm-keygen $(addprefix test-top-small-,$(
 test-top-keygen-full: test-top-keygen $(addprefix test-top-small-,$(TOP_TESTS_KEYGEN_LONG) keygen_smoke)
 
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KEYGEN))
+
+# Generations from chosen key-generation entropy. The fixture script makes candidates that meet
+# each rule of the draw, and the model predicts p and q (or d) from them. The small streams run
+# in CI, RSA-2048, RSA-4096, P-384 and P-521 on the default build in the long target.
+TOP_KG_STREAMS      := $(TOP_BUILD)/kg_streams.txt
+TOP_KG_STREAMS_LONG := $(TOP_BUILD)/kg_streams_long.txt
+TOP_TESTS_KG_STREAM := kg_stream_e65537 kg_stream_e3 kg_stream_p256 kg_stream_x25519
+TOP_TESTS_KG_LONG   := kg_long_rsa2048 kg_long_rsa4096 kg_long_p384 kg_long_p521
+
+$(TOP_KG_STREAMS): dv/top/keygen_fixtures.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/top/keygen_fixtures.py $@ --seed $(TOP_SEED)
+
+$(TOP_KG_STREAMS_LONG): dv/top/keygen_fixtures.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/top/keygen_fixtures.py $@ --seed $(TOP_SEED) --long
+
+test-top-small-kg_stream_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) \
+  $(TOP_KG_STREAMS) $(TOP_SOURCES) FORCE
+	@$(call top_sim,kg_stream_$*,small,+kg_streams=$(TOP_KG_STREAMS))
+
+test-top-default-kg_long_%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) \
+  $(TOP_KG_STREAMS_LONG) $(TOP_SOURCES) FORCE
+	@$(call top_sim,kg_long_$*,default,+define+TB_DEFAULT_CFG +kg_streams=$(TOP_KG_STREAMS_LONG))
+
+.PHONY: test-top-keygen-long
+test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LONG))
+test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_STREAM))
+
+# Records rewritten under a queued signature, and the light-load bound while a generation and
+# its partition's signatures hold every core. The generation and import rewrites find a fault
+# of the design (the record is not marked as being written) and are listed in the known issues.
+TOP_TESTS_KG_REWRITE := kg_rewrite_zeroize kg_light_load
+TOP_TESTS_KG_REWRITE_FAULTS := kg_rewrite_generation kg_rewrite_import
+test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE))
+TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE_FAULTS))
+
+# On the default build the busy partition generates an RSA-2048 key and is reset once the other
+# partition's P-256 key is made. With one key its signatures hold at most two cores.
+TOP_TESTS_KG_LOAD_LONG := kg_light_load_long kg_light_load_one_key_long
+test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LOAD_LONG))

@@ -372,9 +372,26 @@
     resume(1);
   endtask
 
+  `include "tb_top_keygen_stream.svh"
+  `include "tb_top_keygen_k2.svh"
+
   // TEST NAMES
   task automatic run_keygen_test(string name);
     case (name)
+      "kg_stream_e65537": test_kg_stream_rsa("rsa512_e65537");
+      "kg_stream_e3": test_kg_stream_rsa("rsa512_e3");
+      "kg_stream_p256": test_kg_stream_ecc("p256");
+      "kg_stream_x25519": test_kg_stream_ecc("x25519");
+      "kg_long_rsa2048": test_kg_stream_rsa("rsa2048");
+      "kg_long_rsa4096": test_kg_stream_rsa("rsa4096");
+      "kg_long_p384": test_kg_stream_ecc("p384");
+      "kg_long_p521": test_kg_stream_ecc("p521");
+      "kg_rewrite_generation": test_kg_rewrite(REWRITE_GENERATION);
+      "kg_rewrite_import": test_kg_rewrite(REWRITE_IMPORT);
+      "kg_rewrite_zeroize": test_kg_rewrite(REWRITE_ZEROIZE);
+      "kg_light_load": test_kg_light_load(512, 1'b1);
+      "kg_light_load_long": test_kg_light_load(2048, 1'b0);
+      "kg_light_load_one_key_long": test_kg_light_load(2048, 1'b0, 1);
       "kg_rsa_e65537": test_kg_rsa(65537);
       "kg_rsa_e3": test_kg_rsa(3);
       "kg_p256": test_kg_ecc(CURVE_P256);
