@@ -229,17 +229,47 @@ synth-keygen: $(BUILD)/lists/keygen/keygen.f
 	$(call synth_unit,srg_keygen,$<,syn/srg_keygen.sdc,$(BUILD)/synth/keygen)
 
 # FORMAL PROOFS
-# Every unit's proofs in turn, each unit timed. A failed or undecided proof fails the run once all
-# units have run, and each unit folder keeps the time of every task in times.txt.
-FORMAL_UNITS := sched qmgr keystore
+# Each unit lists its tasks in FORMAL_TASKS_<unit>, and each task is one SymbiYosys run in its own
+# folder under build/formal/<unit>. The report gives every task's mode, depth, result and wall
+# time, and the target fails once all tasks have run if any task failed, was left undecided or
+# ran past FORMAL_TIMEOUT seconds. Tasks run side by side under make -j.
+SBY            ?= sby
+FORMAL_UNITS   := sched qmgr keystore
+FORMAL_TIMEOUT ?= 600
+
+# $(call formal_task,FOLDER,SBY_FILE,TASK,BUILD): one task, its report line added to times.txt
+formal_task = mkdir -p $(4); start=$$(date +%s); rc=0; \
+  (cd $(1) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(4)/$(3) $(2) $(3)) > $(4)/$(3).log 2>&1 \
+    || rc=$$?; \
+  result=passed; test $$rc -eq 0 || result=failed; test $$rc -ne 124 || result="timed out"; \
+  status=$$(cut -d' ' -f1 $(4)/$(3)/status 2>/dev/null || echo none); \
+  mode=$$(sed -n 's/^mode //p' $(4)/$(3)/config.sby 2>/dev/null || true); \
+  depth=$$(sed -n 's/^depth //p' $(4)/$(3)/config.sby 2>/dev/null || true); \
+  engine=$$(sed -n '/^\[engines\]/{n;p}' $(4)/$(3)/config.sby 2>/dev/null || true); \
+  case "$$mode $$engine" in \
+    "prove abc pdr"*) kind="unbounded (PDR)";; \
+    prove*) kind="unbounded (k-induction, depth $$depth)";; \
+    bmc*) kind="bounded, depth $$depth";; \
+    cover*) kind="cover, depth $$depth";; \
+    *) kind="mode not read";; esac; \
+  printf '%-9s %-7s %-34s %-10s %-8s %5s s\n' $(notdir $(4)) $(3) "$$kind" "$$result" \
+    "$$status" $$(( $$(date +%s) - start )) | tee -a $(4)/times.txt; \
+  test "$$result" = passed || { grep -E "DONE|Assert failed|Unreached|ERROR" $(4)/$(3).log \
+    | tail -5; exit 1; }
 
 .PHONY: formal
 formal:
-	@mkdir -p $(BUILD)/formal; failed=; for unit in $(FORMAL_UNITS); do start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory formal-$$unit > $(BUILD)/formal/$$unit.log 2>&1; then \
-	    result=passed; else result=failed; failed="$$failed $$unit"; fi; \
-	  echo "formal: $$unit $$result in $$(( $$(date +%s) - start )) s"; done; \
-	  test -z "$$failed" || { echo "formal: failed or undecided:$$failed"; exit 1; }
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*/times.txt
+	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_UNITS)) \
+	  > $(BUILD)/formal/run.log 2>&1 || true
+	@printf '%-9s %-7s %-34s %-10s %-8s %7s\n' unit task mode result status time
+	@for unit in $(FORMAL_UNITS); do \
+	  test -s $(BUILD)/formal/$$unit/times.txt \
+	    || echo "$$unit    no task reported (log $(BUILD)/formal/run.log)"; \
+	  cat $(BUILD)/formal/$$unit/times.txt 2>/dev/null; done | tee $(BUILD)/formal/report.txt
+	@! grep -q -v ' passed ' $(BUILD)/formal/report.txt \
+	  || { echo "formal: failed or undecided tasks above (logs in $(BUILD)/formal)"; exit 1; }
+	@echo "formal: $$(wc -l < $(BUILD)/formal/report.txt) tasks passed"
 
 # MUTANTS
 # Deliberate one-line faults of the units listed in mutants/joined.txt, each run against its test.
