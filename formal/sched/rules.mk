@@ -1,12 +1,11 @@
-# Scheduler proofs at two cores and three partitions: the service bound by induction, the
-# deficit range and dispatch rules to a bounded depth, and covers that show both are exercised.
+# Scheduler proofs at two cores and three partitions: every property by induction, and covers
+# that show the service bound, a debt and a second CRT half are reached.
 
-SBY ?= sby
 FORMAL_SCHED_BUILD := $(abspath $(BUILD))/formal/sched
+FORMAL_TASKS_sched := prove cover
 
-.PHONY: formal-sched
-formal-sched:
-	mkdir -p $(FORMAL_SCHED_BUILD)
-	cd formal/sched && $(SBY) -f -d $(FORMAL_SCHED_BUILD)/bound sched.sby bound
-	cd formal/sched && $(SBY) -f -d $(FORMAL_SCHED_BUILD)/cover sched.sby cover
-	cd formal/sched && $(SBY) -f -d $(FORMAL_SCHED_BUILD)/bmc sched.sby bmc
+.PHONY: formal-sched $(addprefix formal-sched-,$(FORMAL_TASKS_sched))
+formal-sched: $(addprefix formal-sched-,$(FORMAL_TASKS_sched))
+
+$(addprefix formal-sched-,$(FORMAL_TASKS_sched)): formal-sched-%:
+	@$(call formal_task,formal/sched,sched.sby,$*,$(FORMAL_SCHED_BUILD))

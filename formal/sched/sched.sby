@@ -1,30 +1,25 @@
 [tasks]
-bmc
+prove
 cover
-bound
 
 [options]
-bmc: mode bmc
-bmc: depth 20
+prove: mode prove
+prove: depth 8
 cover: mode cover
-cover: depth 30
-bound: mode prove
-bound: depth 8
+cover: depth 28
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-bound: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-bound: read_slang -D SYNTHESIS -D BOUND_ONLY srg_pkg.sv srg_keygen_pkg.sv ram_1r1w_formal.sv srg_sched_queue.sv srg_sched_deficit.sv srg_sched_ready.sv srg_sched_sub.sv srg_sched.sv sched_formal.sv --top sched_formal
-~bound: read_slang -D SYNTHESIS srg_pkg.sv srg_keygen_pkg.sv ram_1r1w_formal.sv srg_sched_queue.sv srg_sched_deficit.sv srg_sched_ready.sv srg_sched_sub.sv srg_sched.sv sched_formal.sv --top sched_formal
+read_slang -D SYNTHESIS srg_pkg.sv srg_keygen_pkg.sv ram_jobs_formal.sv srg_sched_queue.sv srg_sched_deficit.sv srg_sched_ready.sv srg_sched_sub.sv srg_sched.sv sched_formal.sv --top sched_formal
 prep -top sched_formal
 
 [files]
 ../../rtl/common/srg_pkg.sv
 ../../rtl/keygen/srg_keygen_pkg.sv
-ram_1r1w_formal.sv
+ram_jobs_formal.sv
 ../../rtl/shared/srg_sched_queue.sv
 ../../rtl/shared/srg_sched_deficit.sv
 ../../rtl/shared/srg_sched_ready.sv

@@ -6,6 +6,7 @@ module sched_formal
     input logic                                rst_ni,
     input logic                                job_valid_i,
     input job_t                                job_i,
+    input job_t                                ram_job_i,        // read by the job RAM stand-in
     input logic       [2:0]                    halt_i,
     input logic       [2:0]                    part_reset_i,
     input logic                                entropy_fail_i,
@@ -63,8 +64,23 @@ module sched_formal
     end
   end
 
+  // JOBS
+  // Staged jobs and the words the job RAM returns are any RSA job of small cost.
+  function automatic logic allowed(job_t job);
+    return job.cost >= 2 && job.cost <= MaxCost
+        && (job.opcode == OP_RSA_MODEXP || job.opcode == OP_RSA_CRT_SIGN)
+        && job.entropy_words <= 2 && job.key_slot < 2;
+  endfunction
+
+  always_comb begin
+    assume (job_i.part < NumParts);
+    assume (allowed(job_i));
+    assume (allowed(ram_job_i));
+  end
+
   // STUB CORES
-  // A core finishes whenever the solver likes, within the cycles it was charged for.
+  // A core finishes whenever the solver likes, within the cycles it was charged for. Each CRT
+  // half may use half the cost of its job.
   logic      [NumCores-1:0] busy_q;
   cost_t     [NumCores-1:0] budget_q;
   logic      [NumCores-1:0] dispatch_valid;
@@ -96,15 +112,6 @@ module sched_formal
         assume (report_i[core].used >= 1 && report_i[core].used <= budget_q[core]);
       end
     end
-  end
-
-  // JOBS
-  always_comb begin
-    assume (job_i.part < NumParts);
-    assume (job_i.cost >= 2 && job_i.cost <= MaxCost);
-    assume (job_i.opcode == OP_RSA_MODEXP || job_i.opcode == OP_RSA_CRT_SIGN);
-    assume (job_i.entropy_words <= 2);
-    assume (job_i.key_slot < 2);
   end
 
   // DEVICE
@@ -160,6 +167,71 @@ module sched_formal
       .charge_total_o   (charge_total)
   );
 
+  // PROBES
+  // Every internal name that the properties read is taken here, and nowhere else.
+  typedef enum logic [1:0] {
+    LEG_PENDING   = 2'd0,
+    LEG_RUNNING   = 2'd1,
+    LEG_DONE      = 2'd2,
+    LEG_CANCELLED = 2'd3
+  } leg_e;
+
+  localparam logic [2:0] ActHead = 3'd1;
+
+  logic                                   go_head;
+  logic      [NumParts-1:0]               sub_valid;
+  logic      [         2:0]               act;
+  logic      [         1:0]               act_part;
+  logic                                   act_rr;
+  logic      [NumParts-1:0]               act_rr_candidates;
+  logic      [         1:0]               rr_last;
+  logic      [NumParts-1:0][DeficitW-1:0] deficit;
+  logic      [NumParts-1:0][DeficitW-1:0] quantum;
+  logic      [NumParts-1:0]               head_valid;
+  job_t      [NumParts-1:0]               head;
+  logic      [NumCores-1:0]               run_valid;
+  crt_half_e [NumCores-1:0]               run_half;
+  core_id_t  [NumCores-1:0]               run_entry;
+  cost_t     [NumCores-1:0]               run_charge;
+  logic      [NumCores-1:0]               done_pending;
+  cost_t     [NumCores-1:0]               done_used;
+  logic      [NumCores-1:0]               record_valid;
+  core_id_t  [NumCores-1:0]               record_first_core;
+  leg_e      [NumCores-1:0]               record_first;
+  leg_e      [NumCores-1:0]               record_second;
+  cost_t     [NumCores-1:0]               record_cost;
+  cost_t     [NumCores-1:0]               record_used;
+
+  assign go_head = dut.go_head;
+  assign sub_valid = dut.sub_valid_q;
+  assign act = dut.act_q;
+  assign act_part = dut.act_part_q;
+  assign act_rr = dut.act_rr_q;
+  assign act_rr_candidates = dut.act_rr_candidates_q;
+  assign rr_last = dut.rr_last_q;
+  assign deficit = dut.u_deficit.deficit_q;
+  assign quantum = dut.u_deficit.quantum_q;
+  assign head_valid = dut.u_queue.head_valid_q;
+  assign head = dut.u_queue.head_q;
+
+  for (genvar core = 0; core < NumCores; core++) begin : g_run_probe
+    assign run_valid[core] = dut.run_q[core].valid;
+    assign run_half[core] = dut.run_q[core].half;
+    assign run_entry[core] = dut.run_q[core].entry;
+    assign run_charge[core] = dut.run_q[core].charge;
+    assign done_pending[core] = dut.done_pending_q[core];
+    assign done_used[core] = dut.done_q[core].used;
+  end
+
+  for (genvar entry = 0; entry < NumCores; entry++) begin : g_record_probe
+    assign record_valid[entry] = dut.crt_q[entry].valid;
+    assign record_first_core[entry] = dut.crt_q[entry].first_core;
+    assign record_first[entry] = leg_e'(dut.crt_q[entry].first);
+    assign record_second[entry] = leg_e'(dut.crt_q[entry].second);
+    assign record_cost[entry] = dut.crt_q[entry].job.cost;
+    assign record_used[entry] = dut.crt_q[entry].used;
+  end
+
   // SERVICE COUNT
   // Round-robin dispatches of other partitions while a partition stays a candidate.
   logic [NumParts-1:0][3:0] wait_q;
@@ -167,9 +239,9 @@ module sched_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (dut.go_head && dut.act_rr_q) begin
+    end else if (go_head && act_rr) begin
       for (int part = 0; part < NumParts; part++) begin
-        if (dut.act_rr_candidates_q[part] && 32'(dut.act_part_q) != part) begin
+        if (act_rr_candidates[part] && 32'(act_part) != part) begin
           wait_q[part] <= wait_q[part] + 1'b1;
         end else begin
           wait_q[part] <= '0;
@@ -195,52 +267,125 @@ module sched_formal
     return pick;
   endfunction
 
+  function automatic int unsigned legs_done(leg_e first, leg_e second);
+    return 32'(first == LEG_DONE) + 32'(second == LEG_DONE);
+  endfunction
+
   // PROPERTIES
-  // The pass count of a waiting partition plus its ring distance from the last round-robin pick
-  // never exceeds the number of partitions. This makes the service bound inductive.
   for (genvar part = 0; part < NumParts; part++) begin : g_part
     always_comb begin
       if (rst_ni && started) begin
 `ifndef BOUND_ONLY
-        deficit_capped :
-        assert ($signed(dut.u_deficit.deficit_q[part]) <= $signed(dut.u_deficit.quantum_q[part]));
-        deficit_bounded :
-        assert ($signed(dut.u_deficit.deficit_q[part]) >= -$signed(DeficitW'(MaxCost)));
+        deficit_capped : assert ($signed(deficit[part]) <= $signed(quantum[part]));
+        deficit_bounded : assert ($signed(deficit[part]) >= -$signed(DeficitW'(MaxCost)));
 `endif
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
-        wait_with_distance :
-        assert (wait_q[part] == 0
-                                     || (32'(dut.rr_last_q) != part
-                                         && 32'(wait_q[part])
-                                            + ring_distance(
-            32'(dut.rr_last_q), part
-        ) <= NumParts));
       end
     end
   end
 
   always_comb begin
     if (rst_ni && started) begin
-      rr_last_in_range : assert (32'(dut.rr_last_q) < NumParts);
-      act_part_in_range : assert (32'(dut.act_part_q) < NumParts);
       rr_pick_first :
-      assert (!(dut.act_q == 3'd1 && dut.act_rr_q)
-                              || (dut.act_rr_candidates_q[dut.act_part_q]
-                                  && 32'(dut.act_part_q)
-                                     == ring_next(
-          dut.act_rr_candidates_q, 32'(dut.rr_last_q)
+      assert (!(act == ActHead && act_rr)
+              || (act_rr_candidates[act_part]
+                  && 32'(act_part) == ring_next(
+          act_rr_candidates, 32'(rr_last)
       )));
 `ifndef BOUND_ONLY
       dispatch_on_phase : assert (dispatch_valid == '0 || frame == FRAME_DISPATCH_PHASE);
       one_dispatch : assert (dispatch_valid != 2'b11);
-      second_half_run : cover (dispatch_valid != '0 && dispatch.half == HALF_SECOND);
-      bound_reached : cover (wait_q[NumParts-1] == 4'(NumParts - 1));
       second_half_elsewhere :
       assert (!(dispatch_valid != '0 && dispatch.half == HALF_SECOND
-                                        && dut.crt_q[dispatch.handover].first_core
-                                           == core_id_t'(dispatch_valid[1])));
+                && record_first_core[dispatch.handover] == core_id_t'(dispatch_valid[1])));
+      second_half_run : cover (dispatch_valid != '0 && dispatch.half == HALF_SECOND);
+      bound_reached : cover (wait_q[NumParts-1] == 4'(NumParts - 1));
+      debt_reached : cover ($signed(deficit[0]) < 0);
 `endif
     end
   end
+
+  // INVARIANTS
+  // Not properties of their own. They hold the induction to the states that reset can reach.
+  // The pass count of a waiting partition plus its ring distance from the last round-robin pick
+  // never exceeds the number of partitions.
+  for (genvar part = 0; part < NumParts; part++) begin : g_part_invariant
+    always_comb begin
+      if (rst_ni && started) begin
+        wait_with_distance :
+        assert (wait_q[part] == 0 || (32'(rr_last) != part && 32'(wait_q[part]) + ring_distance(
+            32'(rr_last), part
+        ) <= NumParts));
+`ifndef BOUND_ONLY
+        head_allowed :
+        assert (!head_valid[part] || (32'(head[part].part) == part && allowed(head[part])));
+`endif
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && started) begin
+      frame_in_range : assert (32'(frame) < FRAME_LEN);
+      rr_last_in_range : assert (32'(rr_last) < NumParts);
+      act_part_in_range : assert (32'(act_part) < NumParts);
+    end
+  end
+
+`ifndef BOUND_ONLY
+  // A core reports once per dispatch and within its budget, and a CRT record has gathered at
+  // most half its cost from each leg that has reported.
+  for (genvar core = 0; core < NumCores; core++) begin : g_core_invariant
+    always_comb begin
+      if (rst_ni && started) begin
+        busy_running : assert (!busy_q[core] || (run_valid[core] && !done_pending[core]));
+        report_running : assert (!done_pending[core] || (run_valid[core] && !busy_q[core]));
+        budget_plain :
+        assert (!(busy_q[core] && run_half[core] == HALF_NONE)
+                || budget_q[core] == run_charge[core]);
+        used_plain :
+        assert (!(done_pending[core] && run_half[core] == HALF_NONE)
+                || done_used[core] <= run_charge[core]);
+        budget_half :
+        assert (!(busy_q[core] && run_half[core] != HALF_NONE)
+                || budget_q[core] == record_cost[run_entry[core]] >> 1);
+        used_half :
+        assert (!(done_pending[core] && run_half[core] != HALF_NONE)
+                || done_used[core] <= record_cost[run_entry[core]] >> 1);
+        first_leg_running :
+        assert (!(run_valid[core] && run_half[core] == HALF_FIRST)
+                || (record_valid[run_entry[core]]
+                    && record_first[run_entry[core]] == LEG_RUNNING));
+        half_known : assert (!run_valid[core] || run_half[core] != crt_half_e'(2'd3));
+        entry_in_range :
+        assert (!(run_valid[core] && run_half[core] != HALF_NONE) || run_entry[core] < NumCores);
+        second_leg_running :
+        assert (!(run_valid[core] && run_half[core] == HALF_SECOND)
+                || (record_valid[run_entry[core]]
+                    && record_second[run_entry[core]] == LEG_RUNNING));
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < NumCores; entry++) begin : g_record_invariant
+    always_comb begin
+      if (rst_ni && started) begin
+        record_used_in_budget :
+        assert (!record_valid[entry] || record_used[entry] <= cost_t'(legs_done(
+            record_first[entry], record_second[entry]
+        )) * (record_cost[entry] >> 1));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && started) begin
+      no_sub_job : assert (sub_valid == '0);
+      leg_on_one_core :
+      assert (!(run_valid == 2'b11 && run_half[0] != HALF_NONE && run_half[0] == run_half[1]
+                && run_entry[0] == run_entry[1]));
+    end
+  end
+`endif
 
 endmodule
