@@ -1,12 +1,15 @@
 // Formal harness of the scheduler at two cores and three partitions.
 module sched_formal
   import srg_pkg::*;
+  import srg_keygen_pkg::*;
 (
     input logic                                clk_i,
     input logic                                rst_ni,
     input logic                                job_valid_i,
     input job_t                                job_i,
     input job_t                                ram_job_i,        // read by the job RAM stand-in
+    input logic                                sub_valid_i,
+    input kg_sub_t                             sub_i,
     input logic       [2:0]                    halt_i,
     input logic       [2:0]                    part_reset_i,
     input logic                                entropy_fail_i,
@@ -72,10 +75,20 @@ module sched_formal
         && job.entropy_words <= 2 && job.key_slot < 2;
   endfunction
 
+  // Key generation sends sub-jobs of its own opcodes, and finish records that no core takes.
+  function automatic logic sub_allowed(kg_sub_t sub);
+    return sub.job.cost >= 2 && sub.job.cost <= MaxCost && sub.job.entropy_words <= 2
+        && sub.job.key_slot < 2
+        && (sub.finish ? is_keygen(sub.job.opcode) :
+        sub.job.opcode inside {OP_KG_MR_ROUND, OP_KG_RSA_PREP, OP_KG_ECC_PUBLIC});
+  endfunction
+
   always_comb begin
     assume (job_i.part < NumParts);
     assume (allowed(job_i));
     assume (allowed(ram_job_i));
+    assume (sub_i.job.part < NumParts);
+    assume (sub_allowed(sub_i));
   end
 
   // STUB CORES
@@ -115,6 +128,9 @@ module sched_formal
   end
 
   // DEVICE
+  logic                         sub_ready;
+  logic                         sub_end_valid;
+  kg_sub_end_t                  sub_end;
   logic                         job_ready;
   logic          [NumParts-1:0] part_idle;
   entropy_take_t                entropy_take;
@@ -137,11 +153,11 @@ module sched_formal
       .kg_req_valid_o   (),
       .kg_req_o         (),
       .kg_free_i        ('0),
-      .sub_valid_i      (1'b0),
-      .sub_ready_o      (),
-      .sub_i            ('0),
-      .sub_end_valid_o  (),
-      .sub_end_o        (),
+      .sub_valid_i      (sub_valid_i),
+      .sub_ready_o      (sub_ready),
+      .sub_i            (sub_i),
+      .sub_end_valid_o  (sub_end_valid),
+      .sub_end_o        (sub_end),
       .part_cfg_i       (part_cfg),
       .base_quantum_i   (cost_t'(4)),
       .halt_i           (halt_i),
@@ -180,6 +196,7 @@ module sched_formal
 
   logic                                   go_head;
   logic      [NumParts-1:0]               sub_valid;
+  kg_sub_t   [NumParts-1:0]               sub_waiting;
   logic      [         2:0]               act;
   logic      [         1:0]               act_part;
   logic                                   act_rr;
@@ -204,6 +221,7 @@ module sched_formal
 
   assign go_head = dut.go_head;
   assign sub_valid = dut.sub_valid_q;
+  assign sub_waiting = dut.sub_q;
   assign act = dut.act_q;
   assign act_part = dut.act_part_q;
   assign act_rr = dut.act_rr_q;
@@ -275,10 +293,8 @@ module sched_formal
   for (genvar part = 0; part < NumParts; part++) begin : g_part
     always_comb begin
       if (rst_ni && started) begin
-`ifndef BOUND_ONLY
         deficit_capped : assert ($signed(deficit[part]) <= $signed(quantum[part]));
         deficit_bounded : assert ($signed(deficit[part]) >= -$signed(DeficitW'(MaxCost)));
-`endif
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
       end
     end
@@ -292,7 +308,6 @@ module sched_formal
                   && 32'(act_part) == ring_next(
           act_rr_candidates, 32'(rr_last)
       )));
-`ifndef BOUND_ONLY
       dispatch_on_phase : assert (dispatch_valid == '0 || frame == FRAME_DISPATCH_PHASE);
       one_dispatch : assert (dispatch_valid != 2'b11);
       second_half_elsewhere :
@@ -301,7 +316,7 @@ module sched_formal
       second_half_run : cover (dispatch_valid != '0 && dispatch.half == HALF_SECOND);
       bound_reached : cover (wait_q[NumParts-1] == 4'(NumParts - 1));
       debt_reached : cover ($signed(deficit[0]) < 0);
-`endif
+      sub_job_run : cover (sub_end_valid && !sub_end.aborted && sub_end.used != '0);
     end
   end
 
@@ -316,10 +331,12 @@ module sched_formal
         assert (wait_q[part] == 0 || (32'(rr_last) != part && 32'(wait_q[part]) + ring_distance(
             32'(rr_last), part
         ) <= NumParts));
-`ifndef BOUND_ONLY
+        waiting_sub_allowed :
+        assert (!sub_valid[part] || (32'(sub_waiting[part].job.part) == part && sub_allowed(
+            sub_waiting[part]
+        )));
         head_allowed :
         assert (!head_valid[part] || (32'(head[part].part) == part && allowed(head[part])));
-`endif
       end
     end
   end
@@ -332,7 +349,6 @@ module sched_formal
     end
   end
 
-`ifndef BOUND_ONLY
   // A core reports once per dispatch and within its budget, and a CRT record has gathered at
   // most half its cost from each leg that has reported.
   for (genvar core = 0; core < NumCores; core++) begin : g_core_invariant
@@ -380,12 +396,10 @@ module sched_formal
 
   always_comb begin
     if (rst_ni && started) begin
-      no_sub_job : assert (sub_valid == '0);
       leg_on_one_core :
       assert (!(run_valid == 2'b11 && run_half[0] != HALF_NONE && run_half[0] == run_half[1]
                 && run_entry[0] == run_entry[1]));
     end
   end
-`endif
 
 endmodule
