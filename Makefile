@@ -246,9 +246,12 @@ formal_task = mkdir -p $(4); start=$$(date +%s); rc=0; \
   mode=$$(sed -n 's/^mode //p' $(4)/$(3)/config.sby 2>/dev/null || true); \
   depth=$$(sed -n 's/^depth //p' $(4)/$(3)/config.sby 2>/dev/null || true); \
   engine=$$(sed -n '/^\[engines\]/{n;p}' $(4)/$(3)/config.sby 2>/dev/null || true); \
-  case "$$mode $$engine" in \
+  expect=$$(sed -n 's/^expect //p' $(4)/$(3)/config.sby 2>/dev/null || true); \
+  case "$$mode $$engine $$expect" in \
     "prove abc pdr"*) kind="unbounded (PDR)";; \
     prove*) kind="unbounded (k-induction, depth $$depth)";; \
+    *fail) kind="trace to a target, depth $$depth"; \
+      test "$$status" != FAIL || status=REACHED;; \
     bmc*) kind="bounded, depth $$depth";; \
     cover*) kind="cover, depth $$depth";; \
     *) kind="mode not read";; esac; \
