@@ -1,23 +1,29 @@
 [tasks]
 once
 order
+reach
 cover
 
 [options]
 once: mode bmc
-once: depth 24
+once: depth 33
 order: mode bmc
-order: depth 10
+order: depth 26
+reach: mode bmc
+reach: depth 33
+reach: expect fail
 cover: mode cover
 cover: depth 24
 
 [engines]
-~order: smtbmc yices
-order: smtbmc bitwuzla
+~cover: abc bmc3
+cover: smtbmc yices
 
 [script]
+once: read_slang -D SYNTHESIS -f files.f --top qmgr_formal
 order: read_slang -D SYNTHESIS -D ONE_ACTIVE -f files.f --top qmgr_formal
-~order: read_slang -D SYNTHESIS -f files.f --top qmgr_formal
+reach: read_slang -D SYNTHESIS -D REACH -f files.f --top qmgr_formal
+cover: read_slang -D SYNTHESIS -f files.f --top qmgr_formal
 prep -top qmgr_formal
 
 [files]
@@ -31,6 +37,10 @@ files.f
 ../../rtl/host/srg_qmgr_validate.sv
 ../../rtl/host/srg_qmgr_stage.sv
 ../../rtl/host/srg_qmgr_writer.sv
+../../rtl/host/srg_qmgr_fetch.sv
+../../rtl/host/srg_qmgr_offer.sv
+../../rtl/host/srg_qmgr_zero.sv
+../../rtl/host/srg_qmgr_ring.sv
 ../../rtl/host/srg_qmgr.sv
-../sched/ram_1r1w_formal.sv
+ram_1r1w_formal.sv
 qmgr_formal.sv

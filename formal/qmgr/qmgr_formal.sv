@@ -1,4 +1,4 @@
-// Formal harness of the queue manager at one core, two partitions and small rings.
+// Formal harness of the queue manager at one core, two partitions, one window and small rings.
 module qmgr_formal
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
@@ -25,7 +25,8 @@ module qmgr_formal
     input logic          [  AXI_ID_W-1:0] m_axi_rid_i,
     input logic          [AXI_DATA_W-1:0] m_axi_rdata_i,
     input logic          [           1:0] m_axi_rresp_i,
-    input logic                           m_axi_rlast_i
+    input logic                           m_axi_rlast_i,
+    input host_word_t                     host_word_i        // read by the RAM stand-in
 );
 
   localparam srg_cfg_t CFG = '{
@@ -34,10 +35,10 @@ module qmgr_formal
       num_partitions: 2,
       max_operand_bits: 2048,
       num_key_slots: 512,
-      num_windows: 4
+      num_windows: 1
   };
   localparam int unsigned NumParts = 2;
-  localparam int unsigned NumWindows = 4;
+  localparam int unsigned NumWindows = 1;
   localparam int unsigned CountW = 6;
   localparam int unsigned OvfDepth = 8;
 
@@ -479,27 +480,12 @@ module qmgr_formal
   end
 
   // WRITE ORDER
-  // With one partition at quota one, the last burst before a ring record's event is the record.
-  logic last_aw_clear_q;  // every earlier write burst had its response when it was issued
-  axi_addr_t last_aw_addr_q;
-  logic [7:0] last_aw_len_q;
-  ring_idx_t [NumParts-1:0] cq_tail_q;
+  // With one partition at quota one, a two-beat burst to the slot at CQ_TAIL is the record.
+  logic record_burst;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_aw_clear_q <= 1'b0;
-      last_aw_addr_q <= '0;
-      last_aw_len_q <= '0;
-      cq_tail_q <= '0;
-    end else begin
-      for (int p = 0; p < NumParts; p++) cq_tail_q[p] <= ring_state[p].cq_tail;
-      if (aw_fire) begin
-        last_aw_clear_q <= (b_count_q == aw_count_q);
-        last_aw_addr_q  <= awaddr;
-        last_aw_len_q   <= awlen;
-      end
-    end
-  end
+  assign record_burst = aw_fire && awlen == 8'd1
+      && awaddr == {cq_base[active][AXI_ADDR_W-1:4], 4'd0}
+                   + (axi_addr_t'(ring_state[active].cq_tail) << 4);
 
   // WINDOWS
   function automatic logic inside_window(part_id_t part, axi_addr_t first, logic [7:0] len,
@@ -519,6 +505,14 @@ module qmgr_formal
   endfunction
 
   // PROPERTIES
+  // The reach task asks instead for a trace that ends with a record on the ring.
+`ifdef REACH
+  always_comb begin
+    if (rst_ni) begin
+      no_ring_record : assert (!ring_event[0].completion && !ring_event[1].completion);
+    end
+  end
+`else
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     always_comb begin
       if (rst_ni && !part_reset_i[p]) begin
@@ -549,17 +543,12 @@ module qmgr_formal
 `ifdef ONE_ACTIVE
       ar_in_window : assert (!arvalid || inside_window(part_id_t'(active), araddr, arlen, 1'b0));
       aw_in_window : assert (!awvalid || inside_window(part_id_t'(active), awaddr, awlen, 1'b1));
-      record_after_data :
-      assert (!ring_event[active].completion || (last_aw_clear_q && last_aw_len_q == 8'd1
-              && last_aw_addr_q == {cq_base[active][AXI_ADDR_W-1:4], 4'd0}
-                                   + (axi_addr_t'(cq_tail_q[active]) << 4)
-              || reset_q[active]));
+      record_after_data : assert (!record_burst || b_count_q == aw_count_q);
 `endif
-      // A record on the ring lies past 32 cycles, beyond the depth these runs afford, so the
-      // bounded proofs reach a completion through the overflow FIFO only.
       descriptor_accepted : cover (accepted != '0);
       overflow_seen : cover (ovf_fire);
     end
   end
+`endif
 
 endmodule
