@@ -118,16 +118,20 @@ Formal proofs
 -------------
 
 We prove at small sizes what simulation misses most easily: ordering, exclusive ownership, nothing
-lost or duplicated, and progress within a bound. Each proof is a SymbiYosys run on a harness that
-drives only the unit's ports. The neighbours are free inputs that keep to their handshakes, and
-the settings from management are free constants. ``make formal`` runs every task of every unit
-and fails on any failed or undecided task, and ``make formal-sched``, ``make formal-qmgr`` and
-``make formal-keystore`` run one unit. Each unit writes the run time of every task to
-``times.txt`` in its build folder.
+lost or duplicated, and progress within a bound. Each proof is a SymbiYosys run on a harness
+around the unit. The neighbours are free inputs that keep to their handshakes, and the settings
+from management are free constants. ``make formal`` runs every task of every unit, side by side
+under ``make -j2``, and prints one line per task with its mode, depth, result and wall time. It
+fails once all tasks have run if any task failed, was left undecided or ran past
+``FORMAL_TIMEOUT`` (600 seconds). ``make formal-sched``, ``make formal-qmgr`` and
+``make formal-keystore`` run one unit, and every task adds its line to ``times.txt`` in the
+unit's build folder.
 
-Each property is also written as concurrent SVA in a checker module that is bound into the unit's
-testbench (``dv/qmgr/qmgr_props.sv`` and ``dv/keystore/keystore_props.sv``), so ``make test``
-checks it on every simulated cycle and the checker's cover points count towards coverage.
+The queue manager's and the key store's properties are also written as concurrent SVA in a
+checker module that is bound into the unit's testbench (``dv/qmgr/qmgr_props.sv`` and
+``dv/keystore/keystore_props.sv``), so ``make test`` checks them on every simulated cycle and the
+checker's cover points count towards coverage. The scheduler's properties are in the assertion
+sections of its own modules, apart from ``rr_pick_first``, which only the proof checks.
 
 .. list-table::
    :header-rows: 1
@@ -137,17 +141,21 @@ checks it on every simulated cycle and the checker's cover points count towards 
      - Size
      - Kind
      - Properties
-   * - ``sched`` bound
-     - 2 cores, 3 partitions
-     - induction, depth 8
-     - while a partition waits, round robin serves other partitions at most twice
-   * - ``sched`` bmc, cover
-     - 2 cores, 3 partitions
-     - bounded, depth 20 (cover 30)
-     - deficit range, dispatch on phase 0 only, one dispatch a cycle, CRT halves on two cores
+   * - ``sched`` prove
+     - 2 cores, 3 partitions, job costs 2 to 15, key-generation sub-jobs but no requests
+     - unbounded, k-induction at depth 8
+     - deficits stay between minus one largest cost and the quantum, round robin passes over a
+       waiting partition at most twice and picks the first candidate after its last pick in ring
+       order, dispatch on phase 0 only, one dispatch a cycle, a CRT second half never on the core
+       of its first half
+   * - ``sched`` cover
+     - as ``prove``
+     - cover, depth 20
+     - a partition in debt, a sub-job run on a core, a second half dispatched, a partition passed
+       over twice
    * - ``qmgr`` once
-     - 1 core, 2 partitions, rings of 2 or 4 entries, quota 1 or 2
-     - bounded, depth 24
+     - 1 core, 2 partitions, 1 window, rings of 2 or 4 entries, quota 1 or 2
+     - bounded, depth 33
      - per partition, completions (ring records and overflow pushes) never outnumber accepted
        descriptors (``SQ_HEAD`` steps), accepted less completed never exceeds the jobs in flight,
        jobs in flight plus overflow records stay within the quota, ``SQ_HEAD`` steps by one, no
@@ -155,10 +163,14 @@ checks it on every simulated cycle and the checker's cover points count towards 
        beats inside one 4 KiB page
    * - ``qmgr`` order
      - as above, one partition active, quota 1
-     - bounded, depth 10
-     - the above, every read and write burst lies whole in one window of the active partition
+     - bounded, depth 26
+     - the above, every read and write burst lies whole in the window of the active partition
        with the matching permission, and a ring record is issued only when every earlier write
        burst has its response
+   * - ``qmgr`` reach
+     - as ``once``
+     - bounded, depth 33, expects a trace
+     - a completion record reaches the ring
    * - ``qmgr`` cover
      - as ``once``
      - cover, depth 24
@@ -180,8 +192,9 @@ checks it on every simulated cycle and the checker's cover points count towards 
      - a zeroization that reports OK leaves every word of its range zero, a stuck nonzero word
        makes it fail, and a slot that its partition never owned keeps its contents
 
-The run times below were measured on a shared machine under load, by ``make formal-qmgr`` for the
-queue manager and task by task for the key store.
+The run times below are from one ``make -j2 formal`` on a shared machine under load, which took
+7 minutes 38 seconds in all. ``make formal-keystore`` runs the ``own``, ``data`` and ``cover``
+tasks only, so the key store's ``zero`` task has no line.
 
 .. list-table::
    :header-rows: 1
@@ -189,27 +202,42 @@ queue manager and task by task for the key store.
    * - Task
      - Result
      - Run time
+   * - ``sched`` prove
+     - passed, induction at depth 8
+     - 36 s
+   * - ``sched`` cover
+     - every cover reached (debt at step 7, sub-job on a core at step 9, second half at step 11,
+       partition passed over twice at step 12)
+     - 20 s
    * - ``qmgr`` once
-     - passed, depth 24
-     - 107 s
+     - passed, depth 33
+     - 268 s
    * - ``qmgr`` order
-     - passed, depth 10
-     - 313 s
+     - passed, depth 26
+     - 221 s
+   * - ``qmgr`` reach
+     - completion record on the ring at step 32
+     - 147 s
    * - ``qmgr`` cover
      - both covers reached (steps 19 and 23)
-     - 176 s
+     - 162 s
    * - ``keystore`` own
      - passed, induction at depth 6
-     - 4 s
+     - 6 s
    * - ``keystore`` data
      - passed, depth 24
      - 43 s
    * - ``keystore`` cover
      - both covers reached
-     - 3 s
-   * - ``keystore`` zero
-     - undecided, past step 60 of 105
-     - not finished in 4 minutes
+     - 4 s
+
+Two faults planted in copies of the scheduler show that its proof has teeth. A round-robin pick
+that ignores the credit check fails ``deficit_bounded`` at step 12 of a bounded run, and a second
+half that may go to the core of its first half fails ``second_half_elsewhere`` at step 11. The
+``prove`` task cannot close its induction on either copy, so ``make formal-sched`` fails on both.
+A completion event raised for a record that went to the overflow FIFO, planted in a copy of the
+queue manager's ring unit, fails ``no_completion_without_descriptor`` and ``no_job_lost`` of the
+``once`` task at step 24.
 
 A write that lands in a slot whose partition does not own it, planted in a copy of the key store,
 fails ``read_returns_last_write`` of the ``data`` task in 3 seconds.
@@ -221,25 +249,50 @@ The harnesses keep to these rules of the environment:
 - The guard returns a result only for a job the scheduler took, once, and holds it until taken.
   The memory answers every read ID and write burst once, in any order across read IDs.
 - Windows, ring bases and sizes, enables and quotas are held for the whole run.
+- Staged jobs reach the scheduler as RSA modular exponentiations or CRT signatures of cost 2 to
+  15 with at most two entropy words. Key generation offers its own sub-jobs and finish records of
+  the same range at any time, and sends no generation request. A stub core ends its job whenever
+  the solver chooses, within the cycles it was charged (half the cost for each CRT half).
+- The scheduler's job RAM is replaced by a model that returns, on every read, any allowed job of
+  the partition whose queue is read. The queue manager's descriptor and staging RAMs return any
+  word, as host memory does, and its other RAMs keep their contents.
 - No port writes a key slot while a zeroization of its range runs, because its jobs have ended.
 - The key store's RAM is replaced by a model that stores one word, at an address the solver
   picks, and reads every other word as zero. The solver may make that word stick at a nonzero
   value.
+
+The scheduler's induction needs invariants besides its properties. They are asserted too, so the
+proof checks them as well:
+
+- Every waiting sub-job and head job is an allowed job of its own partition, and no core holds a
+  job half of an unused encoding.
+- A busy stub core runs a job that the scheduler holds, and its budget equals the job's charge
+  or half the cost of its CRT record. A report waiting to be taken lies within that budget.
+- A running CRT leg has a valid record and runs on one core only, and a record has gathered at
+  most half its cost from each leg that has reported.
+- The frame phase and the round-robin pointer are in range, and a partition's pass count plus its
+  ring distance from the last round-robin pick never exceeds the number of partitions.
+
+The harness reads the scheduler's internal state through one block of probes (``PROBES`` in
+``formal/sched/sched_formal.sv``), so a move of these registers into another module changes only
+that block. The job RAM model relies on the queue's RAM address, partition above slot, with
+eight slots per partition.
 
 We note these limits:
 
 - The AXI ports do not name a burst's partition. The window property is therefore proved with
   one partition active, and in simulation the checker only requires that each burst lies in some
   window with the matching permission.
-- A completion record on the ring is first reachable after more than 32 cycles, beyond the depth
-  that keeps the queue manager's runs within minutes (the first overflow record is reached at
-  step 23). Within depth 24 the exactly-once properties are therefore proved over a complete job
-  only on the overflow path. The ``order`` task carries the window arithmetic and slows to about
-  two minutes a step past step 8, so it stops at depth 10, where only descriptor reads are
-  issued. Its window property is thus proved for descriptor reads, and its write-window and
-  write-order properties for no burst at all. Simulation checks all of them on every burst and
-  record of the unit test (``ar_in_window``, ``aw_in_window`` and ``record_after_data`` in the
-  checker).
+- The queue manager's first completion record on the ring is an error record, reached at step 32
+  (``reach``). The ``once`` task runs to depth 33, so its properties are checked over traces with
+  one ring record, overflow records (first at step 23) and partition resets, but not over a job
+  that runs on a core and writes result data, which takes longer than 40 cycles. Under load each
+  step past 30 adds about a minute. The ``order`` task runs to depth 26, which takes in the
+  record's write burst (step 24) and its write-order check. Simulation checks all of these
+  properties on every burst and record of the unit test.
+- The queue manager's proofs use one AXI window per partition, where the shipped builds have four.
+- The scheduler's proofs cover two cores and three partitions with small costs, and key
+  generation sends no request. They say nothing of the request hand-over to the key generator.
 - The key store's zeroization needs about 100 cycles for one slot (the 16-cycle accept window,
   then a write pass and a read-back pass on the shared phase). The ``zero`` task therefore keeps
   the core and shared ports idle. It is not decided yet: the bounded run slows sharply past step
