@@ -1,10 +1,12 @@
 [tasks]
+local
 once
 order
 reach
 cover
 
 [options]
+local: mode prove
 once: mode bmc
 once: depth 33
 order: mode bmc
@@ -16,10 +18,14 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-~cover: abc bmc3
+local: abc pdr
+once: abc bmc3
+order: abc bmc3
+reach: abc bmc3
 cover: smtbmc yices
 
 [script]
+local: read_slang -D SYNTHESIS -D LOCAL_ONLY -f files.f --top qmgr_formal
 once: read_slang -D SYNTHESIS -f files.f --top qmgr_formal
 order: read_slang -D SYNTHESIS -D ONE_ACTIVE -f files.f --top qmgr_formal
 reach: read_slang -D SYNTHESIS -D REACH -f files.f --top qmgr_formal

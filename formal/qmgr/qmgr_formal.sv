@@ -505,7 +505,8 @@ module qmgr_formal
   endfunction
 
   // PROPERTIES
-  // The reach task asks instead for a trace that ends with a record on the ring.
+  // The local task keeps the properties that PDR proves alone. The reach task asks instead for a
+  // trace that ends with a record on the ring.
 `ifdef REACH
   always_comb begin
     if (rst_ni) begin
@@ -516,12 +517,14 @@ module qmgr_formal
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     always_comb begin
       if (rst_ni && !part_reset_i[p]) begin
+`ifndef LOCAL_ONLY
         no_completion_without_descriptor :
         assert (completed_q[p] + count_t'(completed[p]) <= accepted_q[p] + count_t'(accepted[p]));
         no_job_lost :
         assert (accepted_q[p] + count_t'(accepted[p]) - completed_q[p] - count_t'(completed[p])
                 <= count_t'(part_inflight[p]));
         quota_kept : assert (part_inflight[p] + ovf_count[p] <= quota[p]);
+`endif
         head_steps_by_one :
         assert (!accepted[p] || ring_state[p].sq_head
                 == ((sq_head_q[p] + 1'b1) & ring_idx_t'((13'd1 << sq_log2[p]) - 1)));
@@ -537,7 +540,9 @@ module qmgr_formal
       ar_held : assert (!ar_wait_q || (arvalid && araddr == araddr_q && arlen == arlen_q));
       aw_held : assert (!aw_wait_q || (awvalid && awaddr == awaddr_q && awlen == awlen_q));
       ar_burst_length : assert (!arvalid || arlen < MAX_BURST_BEATS);
+`ifndef LOCAL_ONLY
       aw_burst_length : assert (!awvalid || awlen < MAX_BURST_BEATS);
+`endif
       ar_page : assert (!arvalid || araddr[11:3] + 9'(arlen) >= araddr[11:3]);
       aw_page : assert (!awvalid || awaddr[11:3] + 9'(awlen) >= awaddr[11:3]);
 `ifdef ONE_ACTIVE

@@ -4,7 +4,7 @@
 # first record on the ring, and covers.
 
 FORMAL_QMGR_BUILD := $(abspath $(BUILD))/formal/qmgr
-FORMAL_TASKS_qmgr := once order reach cover
+FORMAL_TASKS_qmgr := local once order reach cover
 
 .PHONY: formal-qmgr $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
 formal-qmgr: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
