@@ -153,8 +153,14 @@ sections of its own modules, apart from ``rr_pick_first``, which only the proof 
      - cover, depth 20
      - a partition in debt, a sub-job run on a core, a second half dispatched, a partition passed
        over twice
-   * - ``qmgr`` once
+   * - ``qmgr`` local
      - 1 core, 2 partitions, 1 window, rings of 2 or 4 entries, quota 1 or 2
+     - unbounded, PDR
+     - per partition, ``SQ_HEAD`` steps by one and no completion follows a partition reset, AXI
+       read and write addresses held until ready, read bursts of at most 16 beats, and read and
+       write bursts inside one 4 KiB page
+   * - ``qmgr`` once
+     - as ``local``
      - bounded, depth 33
      - per partition, completions (ring records and overflow pushes) never outnumber accepted
        descriptors (``SQ_HEAD`` steps), accepted less completed never exceeds the jobs in flight,
@@ -192,9 +198,11 @@ sections of its own modules, apart from ``rr_pick_first``, which only the proof 
      - a zeroization that reports OK leaves every word of its range zero, a stuck nonzero word
        makes it fail, and a slot that its partition never owned keeps its contents
 
-The run times below are from one ``make -j2 formal`` on a shared machine under load, which took
-7 minutes 38 seconds in all. ``make formal-keystore`` runs the ``own``, ``data`` and ``cover``
-tasks only, so the key store's ``zero`` task has no line.
+The run times below are from one ``make -j2 formal`` on a shared machine under heavy load (a load
+average of about 27 on eight processors). It took 12 minutes 16 seconds in all and 12 minutes of
+processor time, so on an idle machine it should take about half as long. ``make formal-keystore``
+runs the ``own``, ``data`` and ``cover`` tasks only, so the key store's ``zero`` task has no
+line.
 
 .. list-table::
    :header-rows: 1
@@ -204,32 +212,35 @@ tasks only, so the key store's ``zero`` task has no line.
      - Run time
    * - ``sched`` prove
      - passed, induction at depth 8
-     - 36 s
+     - 44 s
    * - ``sched`` cover
      - every cover reached (debt at step 7, sub-job on a core at step 9, second half at step 11,
        partition passed over twice at step 12)
-     - 20 s
+     - 24 s
+   * - ``qmgr`` local
+     - passed, nine properties
+     - 194 s
    * - ``qmgr`` once
      - passed, depth 33
-     - 268 s
+     - 381 s
    * - ``qmgr`` order
      - passed, depth 26
-     - 221 s
+     - 289 s
    * - ``qmgr`` reach
      - completion record on the ring at step 32
-     - 147 s
+     - 248 s
    * - ``qmgr`` cover
      - both covers reached (steps 19 and 23)
-     - 162 s
+     - 228 s
    * - ``keystore`` own
      - passed, induction at depth 6
-     - 6 s
+     - 5 s
    * - ``keystore`` data
      - passed, depth 24
-     - 43 s
+     - 52 s
    * - ``keystore`` cover
      - both covers reached
-     - 4 s
+     - 5 s
 
 Two faults planted in copies of the scheduler show that its proof has teeth. A round-robin pick
 that ignores the credit check fails ``deficit_bounded`` at step 12 of a bounded run, and a second
@@ -290,6 +301,8 @@ We note these limits:
   step past 30 adds about a minute. The ``order`` task runs to depth 26, which takes in the
   record's write burst (step 24) and its write-order check. Simulation checks all of these
   properties on every burst and record of the unit test.
+- PDR does not close ``aw_burst_length`` within minutes, nor the counting properties, so these
+  stay bounded.
 - The queue manager's proofs use one AXI window per partition, where the shipped builds have four.
 - The scheduler's proofs cover two cores and three partitions with small costs, and key
   generation sends no request. They say nothing of the request hand-over to the key generator.
