@@ -2,8 +2,14 @@
 module srg_sched
   import srg_pkg::*;
   import srg_keygen_pkg::*;
+  import srg_sched_pkg::*;
 #(
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter type dispatch_t = srg_pkg::dispatch_t,
+    parameter type core_done_t = srg_pkg::core_done_t,
+    parameter type job_end_t = srg_pkg::job_end_t,
+    parameter type ho_free_t = srg_pkg::ho_free_t,
+    parameter type entropy_take_t = srg_pkg::entropy_take_t,
     parameter type sub_t = kg_sub_t,
     parameter type sub_end_t = kg_sub_end_t
 ) (
@@ -64,7 +70,6 @@ module srg_sched
   localparam int unsigned NumParts = CFG.num_partitions;
   localparam int unsigned NumEntries = CFG.num_cores;  // CRT records, one per hand-over entry
   localparam int unsigned PartW = clog2_min1(NumParts);
-  localparam int unsigned CoreW = clog2_min1(NumCores);
   localparam int unsigned DeficitW = COST_W + 2;
   localparam frame_phase_t PickPhase = frame_phase_t'((int'(FRAME_DISPATCH_PHASE) + FRAME_LEN - 1)
                                                       % FRAME_LEN);
@@ -73,66 +78,12 @@ module srg_sched
   localparam frame_phase_t AfterPhase = frame_phase_t'((int'(FRAME_DISPATCH_PHASE) + 1)
                                                        % FRAME_LEN);
 
-  // RECORDS
-  typedef enum logic [1:0] {
-    LEG_PENDING   = 2'd0,
-    LEG_RUNNING   = 2'd1,
-    LEG_DONE      = 2'd2,
-    LEG_CANCELLED = 2'd3
-  } leg_e;
-
-  // the job on a core
-  typedef struct packed {
-    logic                valid;
-    part_id_t            part;
-    logic [JOB_ID_W-1:0] job_id;
-    crt_half_e           half;
-    core_id_t            entry;
-    slot_id_t            key;
-    cost_t               charge;
-    logic                slot;
-    logic                sub;      // a key-generation sub-job
-    logic                last;     // its end completes the generation request
-    cost_t               carried;  // cycles of the request's earlier sub-jobs
-  } run_t;
-
-  // one RSA-CRT job, both halves
-  typedef struct packed {
-    logic       valid;
-    job_t       job;
-    core_id_t   first_core;
-    leg_e       first;
-    leg_e       second;
-    core_id_t   second_core;
-    logic       second_slot;
-    cost_t      used;
-    status_e    status;
-    logic [7:0] result;
-    logic       drop;
-  } crt_t;
-
-  typedef enum logic [2:0] {
-    ACT_NONE   = 3'd0,
-    ACT_HEAD   = 3'd1,  // dispatch a partition's head job (or its first half)
-    ACT_SECOND = 3'd2,  // dispatch a pending second half
-    ACT_REJECT = 3'd3,  // complete a head job with ENTROPY
-    ACT_CANCEL = 3'd4   // cancel a pending second half for entropy
-  } act_e;
-
-  run_t       [  NumCores-1:0] run_q;
-  crt_t       [NumEntries-1:0] crt_q;
-  logic       [  NumCores-1:0] done_pending_q;
-  core_done_t [  NumCores-1:0] done_q;
-  logic       [  NumCores-1:0] abort_q;
-  logic       [  NumParts-1:0] fresh_q;
-  logic       [     PartW-1:0] rr_last_q;
-
   // JOB QUEUES
-  logic       [  NumParts-1:0] queue_pop;
-  logic       [  NumParts-1:0] queue_head_valid;
-  job_t       [  NumParts-1:0] queue_head;
-  logic       [  NumParts-1:0] queue_arrive_idle;
-  logic       [  NumParts-1:0] queue_busy;
+  logic [NumParts-1:0] queue_pop;
+  logic [NumParts-1:0] queue_head_valid;
+  job_t [NumParts-1:0] queue_head;
+  logic [NumParts-1:0] queue_arrive_idle;
+  logic [NumParts-1:0] queue_busy;
 
   srg_sched_queue #(
       .CFG(CFG)
@@ -237,20 +188,15 @@ module srg_sched
   );
 
   // CORE AVAILABILITY
-  logic [NumCores-1:0] core_free;
+  run_t [  NumCores-1:0] run_q;
+  logic [  NumCores-1:0] done_pending_q;
+  crt_t [NumEntries-1:0] crt_q;
+  logic [  NumCores-1:0] core_free;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_core_free
     assign core_free[core] = core_idle_i[core] && !run_q[core].valid && !done_pending_q[core]
                              && slot_free_i[core] != 2'b00;
   end
-
-  function automatic logic is_crt(opcode_e opcode);
-    return opcode == OP_RSA_CRT_SIGN;
-  endfunction
-
-  function automatic logic needs_entropy(logic [ENTROPY_CNT_W-1:0] words);
-    return words != '0;
-  endfunction
 
   // ELIGIBILITY SNAPSHOT
   // Registered every cycle. Between the snapshot and the dispatch only dispatch itself can take
@@ -313,201 +259,64 @@ module srg_sched
       .entry_pick_o    (entry_pick_q)
   );
 
-  // PICK
-  // One phase before dispatch. Order: entropy rejects, newly backlogged partitions, pending
-  // second halves, then round robin over partitions in credit.
-  logic [  NumParts-1:0] dispatchable;
-  logic [  NumParts-1:0] fresh_candidates;
-  logic [  NumParts-1:0] rr_candidates;
-  logic [NumEntries-1:0] second_candidates;
+  // PICK AND DISPATCH
+  logic     [PartW-1:0] act_part_q;
+  core_id_t             act_entry_q;
+  core_id_t             act_core_q;
+  core_id_t             act_new_entry_q;
+  job_t                 act_head;
+  logic                 act_sub;  // the acted-on head is the partition's sub-job
+  logic                 go_head;
+  logic                 go_second;
+  logic                 go_reject;
+  logic                 go_cancel;
+  logic                 go_dispatch;
+  logic                 end_valid;
 
-  for (genvar part = 0; part < NumParts; part++) begin : g_candidates
-    assign dispatchable[part] = ready_q[part] && fits_q[part] != '0;
-  end
-  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_second_candidates
-    assign second_candidates[entry] = second_ready_q[entry] && second_fits_q[entry] != '0;
-  end
-  assign fresh_candidates = dispatchable & nonneg & fresh_q;
-  assign rr_candidates = dispatchable & nonneg;
+  srg_sched_pick #(
+      .CFG           (CFG),
+      .dispatch_t    (dispatch_t),
+      .entropy_take_t(entropy_take_t),
+      .crt_t         (crt_t)
+  ) u_pick (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .frame_i         (frame_i),
+      .ready_i         (ready_q),
+      .fits_i          (fits_q),
+      .reject_i        (reject_q),
+      .second_ready_i  (second_ready_q),
+      .second_fits_i   (second_fits_q),
+      .second_reject_i (second_reject_q),
+      .entry_pick_i    (entry_pick_q),
+      .nonneg_i        (nonneg),
+      .arrive_idle_i   (arrive_idle),
+      .head_valid_i    (head_valid),
+      .head_i          (head),
+      .sub_valid_i     (sub_valid_q),
+      .crt_i           (crt_q),
+      .part_reset_i    (part_reset_i),
+      .halt_i          (halt_i),
+      .entropy_fail_i  (entropy_fail_i),
+      .end_valid_i     (end_valid),
+      .slot_free_i     (slot_free_i),
+      .act_part_o      (act_part_q),
+      .act_entry_o     (act_entry_q),
+      .act_core_o      (act_core_q),
+      .act_new_entry_o (act_new_entry_q),
+      .act_head_o      (act_head),
+      .act_sub_o       (act_sub),
+      .go_head_o       (go_head),
+      .go_second_o     (go_second),
+      .go_reject_o     (go_reject),
+      .go_cancel_o     (go_cancel),
+      .dispatch_valid_o(dispatch_valid_o),
+      .dispatch_o      (dispatch_o),
+      .dispatch_slot_o (dispatch_slot_o),
+      .entropy_take_o  (entropy_take_o)
+  );
 
-  // first request after last, in ring order
-  function automatic logic [PartW-1:0] ring_first(logic [NumParts-1:0] request,
-                                                  logic [PartW-1:0] last);
-    logic [PartW-1:0] pick = '0;
-    for (int offset = NumParts; offset >= 1; offset--) begin
-      int index = int'(last) + offset;
-      if (index >= NumParts) begin
-        index -= NumParts;
-      end
-      if (request[index]) begin
-        pick = PartW'(index);
-      end
-    end
-    return pick;
-  endfunction
-
-  function automatic core_id_t lowest_core(logic [NumCores-1:0] request);
-    core_id_t pick = '0;
-    for (int core = NumCores - 1; core >= 0; core--) begin
-      if (request[core]) begin
-        pick = core_id_t'(core);
-      end
-    end
-    return pick;
-  endfunction
-
-  function automatic core_id_t lowest_entry(logic [NumEntries-1:0] request);
-    core_id_t pick = '0;
-    for (int entry = NumEntries - 1; entry >= 0; entry--) begin
-      if (request[entry]) begin
-        pick = core_id_t'(entry);
-      end
-    end
-    return pick;
-  endfunction
-
-  function automatic logic [PartW-1:0] lowest_part(logic [NumParts-1:0] request);
-    logic [PartW-1:0] pick = '0;
-    for (int part = NumParts - 1; part >= 0; part--) begin
-      if (request[part]) begin
-        pick = PartW'(part);
-      end
-    end
-    return pick;
-  endfunction
-
-  act_e                 pick_act;
-  logic     [PartW-1:0] pick_part;
-  core_id_t             pick_entry;
-  core_id_t             pick_core;
-  logic                 pick_rr;
-
-  always_comb begin
-    pick_act = ACT_NONE;
-    pick_part = '0;
-    pick_entry = '0;
-    pick_core = '0;
-    pick_rr = 1'b0;
-    if (reject_q != '0) begin
-      pick_act  = ACT_REJECT;
-      pick_part = lowest_part(reject_q);
-    end else if (second_reject_q != '0) begin
-      pick_act   = ACT_CANCEL;
-      pick_entry = lowest_entry(second_reject_q);
-    end else if (fresh_candidates != '0) begin
-      pick_act  = ACT_HEAD;
-      pick_part = ring_first(fresh_candidates, rr_last_q);
-      pick_core = lowest_core(fits_q[pick_part]);
-    end else if (second_candidates != '0) begin
-      pick_act   = ACT_SECOND;
-      pick_entry = lowest_entry(second_candidates);
-      pick_core  = lowest_core(second_fits_q[pick_entry]);
-    end else if (rr_candidates != '0) begin
-      pick_act  = ACT_HEAD;
-      pick_part = ring_first(rr_candidates, rr_last_q);
-      pick_core = lowest_core(fits_q[pick_part]);
-      pick_rr   = 1'b1;
-    end
-  end
-
-  act_e                    act_q;
-  logic     [   PartW-1:0] act_part_q;
-  core_id_t                act_entry_q;
-  core_id_t                act_core_q;
-  logic                    act_rr_q;
-  logic     [NumParts-1:0] act_rr_candidates_q;  // for the service-bound check
-  core_id_t                act_new_entry_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      act_q <= ACT_NONE;
-      act_part_q <= '0;
-      act_entry_q <= '0;
-      act_core_q <= '0;
-      act_rr_q <= 1'b0;
-      act_rr_candidates_q <= '0;
-      act_new_entry_q <= '0;
-    end else if (frame_i == PickPhase) begin
-      act_q <= pick_act;
-      act_part_q <= pick_part;
-      act_entry_q <= pick_entry;
-      act_core_q <= pick_core;
-      act_rr_q <= pick_rr;
-      act_rr_candidates_q <= rr_candidates;
-      act_new_entry_q <= entry_pick_q;
-    end else if (frame_i == FRAME_DISPATCH_PHASE) begin
-      act_q <= ACT_NONE;
-    end
-  end
-
-  // DISPATCH
-  logic execute;
-  job_t act_head;
-  // verilator lint_off UNUSEDSIGNAL
-  crt_t act_record;  // some fields only
-  // verilator lint_on UNUSEDSIGNAL
-  logic head_live;
-  logic [PartW-1:0] record_part;
-  logic second_live;
-  logic go_head;
-  logic go_second;
-  logic go_reject;
-  logic go_cancel;
-  logic go_dispatch;
-  logic head_starved;  // entropy latch set and the job needs words
-  logic record_starved;
-  job_t go_job;
-  logic go_slot;
-
-  assign execute = frame_i == FRAME_DISPATCH_PHASE;
-  assign act_head = head[act_part_q];
-  assign act_record = crt_q[act_entry_q];
-  assign head_live = head_valid[act_part_q] && !part_reset_i[act_part_q] && !halt_i[act_part_q];
-  assign record_part = PartW'(act_record.job.part);
-  assign second_live = act_record.valid && act_record.second == LEG_PENDING && !act_record.drop
-                       && !part_reset_i[record_part] && !halt_i[record_part];
-
-  assign head_starved = entropy_fail_i && needs_entropy(act_head.entropy_words);
-  assign record_starved = entropy_fail_i && needs_entropy(act_record.job.entropy_words);
-  assign go_head = execute && act_q == ACT_HEAD && head_live && !head_starved;
-  assign go_second = execute && act_q == ACT_SECOND && second_live && !record_starved;
-  assign go_reject = execute && act_q == ACT_REJECT && head_live && head_starved && !end_valid_o;
-  assign go_cancel = execute && act_q == ACT_CANCEL && second_live && record_starved;
   assign go_dispatch = go_head || go_second;
-  assign go_job = go_second ? act_record.job : act_head;
-  assign go_slot = !slot_free_i[act_core_q][0];
-
-  always_comb begin
-    dispatch_valid_o = '0;
-    dispatch_valid_o[CoreW'(act_core_q)] = go_dispatch;
-  end
-
-  always_comb begin
-    dispatch_o = '0;
-    dispatch_o.job = go_job;
-    if (go_second) begin
-      dispatch_o.half = HALF_SECOND;
-      dispatch_o.handover = act_entry_q;
-    end else if (is_crt(act_head.opcode)) begin
-      dispatch_o.half = HALF_FIRST;
-      dispatch_o.handover = act_new_entry_q;
-    end else begin
-      dispatch_o.half = HALF_NONE;
-    end
-  end
-
-  assign dispatch_slot_o = go_slot;
-
-  always_comb begin
-    entropy_take_o = '0;
-    entropy_take_o.valid = go_dispatch && go_job.entropy_words != '0;
-    entropy_take_o.core = act_core_q;
-    entropy_take_o.words = go_job.entropy_words;
-  end
-
-  logic act_sub;  // the acted-on head is the partition's sub-job
-
-  assign act_sub = sub_valid_q[act_part_q];
 
   always_comb begin
     queue_pop = '0;
@@ -520,273 +329,119 @@ module srg_sched
   assign charge_part = act_head.part;
   assign charge = act_head.cost;
 
-  // DONE HANDLING
-  // Captured per core, then taken one a cycle. A core stays busy until its report is taken.
-  logic                        end_free;
+  // RUN RECORD
+  // verilator lint_off UNUSEDSIGNAL
+  sub_t act_sub_record;  // last and carried only
+  // verilator lint_on UNUSEDSIGNAL
+  run_t start_run;
+
+  assign act_sub_record = sub_q[act_part_q];
+  assign start_run = '{
+          valid: 1'b1,
+          part: dispatch_o.job.part,
+          job_id: dispatch_o.job.job_id,
+          half: dispatch_o.half,
+          entry: dispatch_o.handover,
+          key: dispatch_o.job.key_slot,
+          charge: go_head ? dispatch_o.job.cost : '0,
+          slot: dispatch_slot_o,
+          sub: go_head && act_sub,
+          last: go_head && act_sub && act_sub_record.last,
+          carried: (go_head && act_sub) ? act_sub_record.carried : '0
+      };
+
+  // RESULT PATH
+  logic                        done_go;
+  // verilator lint_off UNUSEDSIGNAL
+  run_t                        done_run;  // half and entry only
+  // verilator lint_on UNUSEDSIGNAL
+  core_done_t                  done_report;
   logic       [NumEntries-1:0] complete;
   logic                        complete_go;
   core_id_t                    complete_entry;
-  logic       [  NumCores-1:0] done_ready;
-  logic                        done_go;
-  core_id_t                    done_core;
   // verilator lint_off UNUSEDSIGNAL
-  run_t                        done_run;  // some fields only
-  core_done_t                  done_report;  // the core's own copy of the job name is not needed
+  sub_t                        finish_record;  // some fields only
   // verilator lint_on UNUSEDSIGNAL
+  job_end_t                    end_event;
 
-  assign end_free = !end_valid_o && !go_reject;  // finish records come after the other ends
-
-  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_complete
-    assign complete[entry] = crt_q[entry].valid && crt_q[entry].first == LEG_DONE
-                             && (crt_q[entry].second == LEG_DONE
-                                 || crt_q[entry].second == LEG_CANCELLED);
-  end
-
-  assign complete_go = end_free && complete != '0;
-  assign complete_entry = lowest_entry(complete);
-
-  for (genvar core = 0; core < NumCores; core++) begin : g_done_ready
-    assign done_ready[core] = done_pending_q[core]
-                              && (run_q[core].half != HALF_NONE || (end_free && !complete_go));
-  end
-
-  assign done_go = done_ready != '0;
-  assign done_core = lowest_core(done_ready);
-  assign done_run = run_q[done_core];
-  assign done_report = done_q[done_core];
-
-  // Finish records take the end path when nothing else does.
-  // verilator lint_off UNUSEDSIGNAL
-  sub_t finish_record;  // some fields only
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign finish_go = end_free && !complete_go && !done_go && finish_waiting;
   assign finish_record = sub_q[finish_part];
 
-  // refunds: a plain job at its report, a CRT job when its record completes
-  always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
-    crt_t record;  // cost and used only
-    // verilator lint_on UNUSEDSIGNAL
-    record = crt_q[complete_entry];
-    refund_valid = 1'b0;
-    refund_part = '0;
-    refund = '0;
-    if (complete_go) begin
-      refund_valid = 1'b1;
-      refund_part = record.job.part;
-      refund = $signed({2'b00, record.job.cost}) - $signed({2'b00, record.used});
-    end else if (done_go && done_run.half == HALF_NONE) begin
-      refund_valid = 1'b1;
-      refund_part = done_run.part;
-      refund = $signed({2'b00, done_run.charge}) - $signed({2'b00, done_report.used});
-    end
-  end
+  srg_sched_done #(
+      .CFG        (CFG),
+      .core_done_t(core_done_t),
+      .job_end_t  (job_end_t),
+      .sub_t      (sub_t),
+      .sub_end_t  (sub_end_t),
+      .run_t      (run_t),
+      .crt_t      (crt_t)
+  ) u_done (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (go_dispatch),
+      .start_core_i      (act_core_q),
+      .start_run_i       (start_run),
+      .core_done_valid_i (core_done_valid_i),
+      .core_done_i       (core_done_i),
+      .part_reset_i      (part_reset_i),
+      .run_o             (run_q),
+      .done_pending_o    (done_pending_q),
+      .abort_o           (core_abort_o),
+      .done_go_o         (done_go),
+      .done_run_o        (done_run),
+      .done_report_o     (done_report),
+      .complete_i        (complete),
+      .crt_i             (crt_q),
+      .complete_go_o     (complete_go),
+      .complete_entry_o  (complete_entry),
+      .reject_i          (go_reject),
+      .reject_job_i      (act_head),
+      .reject_sub_valid_i(act_sub),
+      .reject_sub_i      (act_sub_record),
+      .finish_waiting_i  (finish_waiting),
+      .finish_part_i     (finish_part),
+      .finish_i          (finish_record),
+      .finish_go_o       (finish_go),
+      .refund_valid_o    (refund_valid),
+      .refund_part_o     (refund_part),
+      .refund_o          (refund),
+      .sub_report_valid_o(sub_report_valid),
+      .sub_report_o      (sub_report),
+      .end_valid_o       (end_valid),
+      .end_ready_i       (end_ready_i),
+      .end_o             (end_event)
+  );
 
-  // JOB ENDS
-  job_end_t end_q;
-  logic     end_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_valid_q <= 1'b0;
-      end_q <= '0;
-    end else begin
-      if (end_valid_q && end_ready_i) begin
-        end_valid_q <= 1'b0;
-      end
-      if (go_reject) begin
-        end_valid_q <= 1'b1;
-        end_q <= '{
-            part: act_head.part,
-            job_id: act_head.job_id,
-            core: '0,
-            slot: 1'b0,
-            has_slot: 1'b0,
-            drop: act_sub && !sub_q[act_part_q].last,
-            status: ST_ENTROPY,
-            result: '0,
-            charged: act_sub ? sub_q[act_part_q].carried : '0
-        };
-      end else if (finish_go) begin
-        end_valid_q <= 1'b1;
-        end_q <= '{
-            part: finish_record.job.part,
-            job_id: finish_record.job.job_id,
-            core: '0,
-            slot: 1'b0,
-            has_slot: 1'b0,
-            drop: part_reset_i[finish_part],
-            status: finish_record.status,
-            result: '0,
-            charged: finish_record.carried
-        };
-      end else if (complete_go) begin
-        // verilator lint_off UNUSEDSIGNAL
-        crt_t record;  // some fields only
-        // verilator lint_on UNUSEDSIGNAL
-        record = crt_q[complete_entry];
-        end_valid_q <= 1'b1;
-        end_q <= '{
-            part: record.job.part,
-            job_id: record.job.job_id,
-            core: record.second_core,
-            slot: record.second_slot,
-            has_slot: record.second == LEG_DONE,
-            drop: record.drop || part_reset_i[PartW'(record.job.part)],
-            status: record.status,
-            result: record.result,
-            charged: record.used
-        };
-      end else if (done_go && done_run.half == HALF_NONE) begin
-        end_valid_q <= 1'b1;
-        end_q <= '{
-            part: done_run.part,
-            job_id: done_run.job_id,
-            core: done_core,
-            slot: done_run.slot,
-            has_slot: 1'b1,
-            drop:
-            done_report.aborted
-            ||
-            part_reset_i[PartW'(done_run.part)]
-            || (
-            done_run.sub && !done_run.last
-            ),
-            status: done_report.status,
-            result: done_report.result,
-            charged: done_report.used + (done_run.sub ? done_run.carried : '0)
-        };
-      end
-    end
-  end
-
-  assign end_valid_o = end_valid_q;
-  assign end_o = end_q;
-
-  always_comb begin
-    ho_free_o = '0;
-    ho_free_o.valid = complete_go;
-    ho_free_o.entry = complete_entry;
-    ho_free_o.part = crt_q[complete_entry].job.part;
-  end
-
-  // CORE STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= '0;
-      done_pending_q <= '0;
-      done_q <= '0;
-      abort_q <= '0;
-    end else begin
-      for (int core = 0; core < NumCores; core++) begin
-        if (core_done_valid_i[core]) begin
-          done_pending_q[core] <= 1'b1;
-          done_q[core] <= core_done_i[core];
-        end else if (done_go && done_core == core_id_t'(core)) begin
-          done_pending_q[core] <= 1'b0;
-        end
-
-        if (done_go && done_core == core_id_t'(core)) begin
-          run_q[core].valid <= 1'b0;
-        end else if (go_dispatch && act_core_q == core_id_t'(core)) begin
-          run_q[core] <= '{
-              valid: 1'b1,
-              part: go_job.part,
-              job_id: go_job.job_id,
-              half: dispatch_o.half,
-              entry: dispatch_o.handover,
-              key: go_job.key_slot,
-              charge: go_head ? go_job.cost : '0,
-              slot: go_slot,
-              sub: go_head && act_sub,
-              last: go_head && act_sub && sub_q[act_part_q].last,
-              carried: (go_head && act_sub) ? sub_q[act_part_q].carried : '0
-          };
-        end
-
-        abort_q[core] <= run_q[core].valid && !done_pending_q[core] && !core_done_valid_i[core]
-                         && (abort_q[core] || part_reset_i[PartW'(run_q[core].part)]);
-      end
-    end
-  end
-
-  assign core_abort_o = abort_q;
+  assign end_valid_o = end_valid;
+  assign end_o = end_event;
 
   // CRT RECORDS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      crt_q <= '0;
-    end else begin
-      for (int entry = 0; entry < NumEntries; entry++) begin
-        crt_t record;
-        logic early;
-        record = crt_q[entry];
-
-        if (go_head && is_crt(act_head.opcode) && act_new_entry_q == core_id_t'(entry)) begin
-          record = '{
-              valid: 1'b1,
-              job: act_head,
-              first_core: act_core_q,
-              first: LEG_RUNNING,
-              second: LEG_PENDING,
-              second_core: '0,
-              second_slot: 1'b0,
-              used: '0,
-              status: ST_OK,
-              result: '0,
-              drop: 1'b0
-          };
-        end
-
-        if (go_second && act_entry_q == core_id_t'(entry)) begin
-          record.second = LEG_RUNNING;
-          record.second_core = act_core_q;
-          record.second_slot = go_slot;
-        end
-
-        if (done_go && done_run.half != HALF_NONE && done_run.entry == core_id_t'(entry)) begin
-          early = done_report.aborted || done_report.status != ST_OK;
-          record.used = record.used + done_report.used;
-          if (record.status == ST_OK) begin
-            record.status = done_report.status;
-          end
-          if (done_report.aborted) begin
-            record.drop = 1'b1;
-          end
-          if (done_run.half == HALF_FIRST) begin
-            record.first = LEG_DONE;
-            if (early && record.second == LEG_PENDING) begin
-              record.second = LEG_CANCELLED;
-            end
-          end else begin
-            record.second = LEG_DONE;
-            record.result = done_report.result;
-          end
-        end
-
-        if (record.valid && part_reset_i[PartW'(record.job.part)]) begin
-          record.drop = 1'b1;
-          if (record.second == LEG_PENDING) begin
-            record.second = LEG_CANCELLED;
-          end
-        end
-
-        if (go_cancel && act_entry_q == core_id_t'(entry) && record.second == LEG_PENDING) begin
-          record.second = LEG_CANCELLED;
-          if (record.status == ST_OK) begin
-            record.status = ST_ENTROPY;
-          end
-        end
-
-        if (complete_go && complete_entry == core_id_t'(entry)) begin
-          record.valid = 1'b0;
-        end
-
-        crt_q[entry] <= record;
-      end
-    end
-  end
+  srg_sched_crt #(
+      .CFG        (CFG),
+      .core_done_t(core_done_t),
+      .ho_free_t  (ho_free_t),
+      .run_t      (run_t),
+      .crt_t      (crt_t)
+  ) u_crt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .open_i          (go_head && act_head.opcode == OP_RSA_CRT_SIGN),
+      .second_i        (go_second),
+      .cancel_i        (go_cancel),
+      .new_entry_i     (act_new_entry_q),
+      .entry_i         (act_entry_q),
+      .core_i          (act_core_q),
+      .job_i           (act_head),
+      .slot_i          (dispatch_slot_o),
+      .done_valid_i    (done_go),
+      .done_run_i      (done_run),
+      .done_report_i   (done_report),
+      .part_reset_i    (part_reset_i),
+      .complete_o      (complete),
+      .complete_go_i   (complete_go),
+      .complete_entry_i(complete_entry),
+      .records_o       (crt_q),
+      .ho_free_o       (ho_free_o)
+  );
 
   // SUB-JOB ENDS
   always_comb begin
@@ -794,46 +449,6 @@ module srg_sched
     sub_take[act_part_q] = (go_head || go_reject) && act_sub;
     if (finish_go) begin
       sub_take[finish_part] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    sub_report_valid = 1'b0;
-    sub_report = '0;
-    if (go_reject && act_sub) begin
-      sub_report_valid  = 1'b1;
-      sub_report.part   = act_head.part;
-      sub_report.status = ST_ENTROPY;
-    end else if (done_go && done_run.sub) begin
-      sub_report_valid = 1'b1;
-      sub_report.part = done_run.part;
-      sub_report.status = done_report.status;
-      sub_report.result = done_report.result;
-      sub_report.used = done_report.used;
-      sub_report.aborted = done_report.aborted || part_reset_i[PartW'(done_run.part)];
-    end
-  end
-
-  // PARTITION STATE
-  // The round-robin pointer moves only on round-robin dispatches, which keeps the service bound
-  // independent of how often partitions come back from idle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q   <= '0;
-      rr_last_q <= PartW'(NumParts - 1);
-    end else begin
-      for (int part = 0; part < NumParts; part++) begin
-        if (part_reset_i[part]) begin
-          fresh_q[part] <= 1'b0;
-        end else if (arrive_idle[part]) begin
-          fresh_q[part] <= 1'b1;
-        end else if ((go_head || go_reject) && act_part_q == PartW'(part)) begin
-          fresh_q[part] <= 1'b0;
-        end
-      end
-      if (go_head && act_rr_q) begin
-        rr_last_q <= act_part_q;
-      end
     end
   end
 
@@ -864,7 +479,7 @@ module srg_sched
     end else begin
       for (int part = 0; part < NumParts; part++) begin
         logic busy;
-        busy = queue_busy[part] || guard_busy_i[part] || (end_valid_q && 32'(end_q.part) == part)
+        busy = queue_busy[part] || guard_busy_i[part] || (end_valid && 32'(end_event.part) == part)
                || sub_busy[part];
         for (int core = 0; core < NumCores; core++) begin
           busy |= run_q[core].valid && 32'(run_q[core].part) == part;
@@ -887,29 +502,9 @@ module srg_sched
     return held;
   endfunction
 
-  localparam int unsigned WaitW = 4;
-
-  logic end_waiting;
   logic first_dispatch;
 
-  assign end_waiting = end_valid_o && !end_ready_i;
-  assign first_dispatch = go_head && is_crt(act_head.opcode);
-
-  // verilog_format: off
-  end_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   end_waiting |=> end_valid_o && $stable(end_o))
-  else $error("job end changed before it was taken");
-  // verilog_format: on
-
-  one_dispatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dispatch_valid_o))
-  else $error("two dispatches in one cycle");
-
-  dispatch_on_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dispatch_valid_o != '0 |-> frame_i == FRAME_DISPATCH_PHASE)
-  else $error("dispatch outside its frame phase");
+  assign first_dispatch = go_head && act_head.opcode == OP_RSA_CRT_SIGN;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_core_checks
     dispatch_to_free_core :
@@ -917,17 +512,6 @@ module srg_sched
                      dispatch_valid_o[core] |-> core_idle_i[core] && !run_q[core].valid
                                                 && slot_free_i[core] != 2'b00)
     else $error("dispatch to busy core %0d", core);
-
-    done_of_running_job :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     core_done_valid_i[core] |-> run_q[core].valid && !done_pending_q[core])
-    else $error("core %0d reported a job the scheduler did not give it", core);
-
-    second_half_elsewhere :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     dispatch_valid_o[core] && dispatch_o.half == HALF_SECOND && NumCores > 1
-                     |-> crt_q[dispatch_o.handover].first_core != core_id_t'(core))
-    else $error("second half on the core of its first half");
 
     logic lock_clash;
 
@@ -937,12 +521,6 @@ module srg_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      dispatch_valid_o[core] && dispatch_o.half != HALF_NONE |-> !lock_clash)
     else $error("blinding pair lock taken twice");
-
-    used_within_charge :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     core_done_valid_i[core] && run_q[core].half == HALF_NONE
-                     |-> core_done_i[core].used <= run_q[core].charge)
-    else $error("core %0d used more cycles than its charge", core);
   end
 
   for (genvar entry = 0; entry < NumEntries; entry++) begin : g_entry_checks
@@ -951,29 +529,6 @@ module srg_sched
                      first_dispatch && act_new_entry_q == core_id_t'(entry)
                      |-> !crt_q[entry].valid && ho_ready_i[entry])
     else $error("hand-over entry %0d given twice", entry);
-  end
-
-  // Round-robin dispatches of other partitions while a partition stays a candidate.
-  logic [NumParts-1:0][WaitW-1:0] wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else if (go_head && act_rr_q) begin
-      for (int part = 0; part < NumParts; part++) begin
-        if (act_rr_candidates_q[part] && act_part_q != PartW'(part)) begin
-          wait_q[part] <= wait_q[part] + 1'b1;
-        end else begin
-          wait_q[part] <= '0;
-        end
-      end
-    end
-  end
-
-  for (genvar part = 0; part < NumParts; part++) begin : g_bound_checks
-    service_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[part] <= WaitW'(NumParts - 1))
-    else $error("partition %0d passed over more than %0d times", part, NumParts - 1);
   end
 `endif
 
