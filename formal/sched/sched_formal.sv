@@ -167,9 +167,9 @@ module sched_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (dut.go_head && dut.act_rr_q) begin
+    end else if (dut.go_head && dut.u_pick.act_rr_q) begin
       for (int part = 0; part < NumParts; part++) begin
-        if (dut.act_rr_candidates_q[part] && 32'(dut.act_part_q) != part) begin
+        if (dut.u_pick.act_rr_candidates_q[part] && 32'(dut.act_part_q) != part) begin
           wait_q[part] <= wait_q[part] + 1'b1;
         end else begin
           wait_q[part] <= '0;
@@ -210,10 +210,10 @@ module sched_formal
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
         wait_with_distance :
         assert (wait_q[part] == 0
-                                     || (32'(dut.rr_last_q) != part
+                                     || (32'(dut.u_pick.rr_last_q) != part
                                          && 32'(wait_q[part])
                                             + ring_distance(
-            32'(dut.rr_last_q), part
+            32'(dut.u_pick.rr_last_q), part
         ) <= NumParts));
       end
     end
@@ -221,14 +221,14 @@ module sched_formal
 
   always_comb begin
     if (rst_ni && started) begin
-      rr_last_in_range : assert (32'(dut.rr_last_q) < NumParts);
+      rr_last_in_range : assert (32'(dut.u_pick.rr_last_q) < NumParts);
       act_part_in_range : assert (32'(dut.act_part_q) < NumParts);
       rr_pick_first :
-      assert (!(dut.act_q == 3'd1 && dut.act_rr_q)
-                              || (dut.act_rr_candidates_q[dut.act_part_q]
+      assert (!(dut.u_pick.act_q == 3'd1 && dut.u_pick.act_rr_q)
+                              || (dut.u_pick.act_rr_candidates_q[dut.act_part_q]
                                   && 32'(dut.act_part_q)
                                      == ring_next(
-          dut.act_rr_candidates_q, 32'(dut.rr_last_q)
+          dut.u_pick.act_rr_candidates_q, 32'(dut.u_pick.rr_last_q)
       )));
 `ifndef BOUND_ONLY
       dispatch_on_phase : assert (dispatch_valid == '0 || frame == FRAME_DISPATCH_PHASE);
