@@ -6,6 +6,8 @@ rtl/host/srg_qmgr_cost.sv
 rtl/host/srg_qmgr_read.sv
 rtl/host/srg_qmgr_validate.sv
 rtl/host/srg_qmgr_stage.sv
+rtl/host/srg_qmgr_writer_pkg.sv
+rtl/host/srg_qmgr_writer_burst.sv
 rtl/host/srg_qmgr_writer.sv
 rtl/host/srg_qmgr_fetch.sv
 rtl/host/srg_qmgr_offer.sv

@@ -2,10 +2,12 @@
 module srg_qmgr_writer
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
+  import srg_qmgr_writer_pkg::*;
 #(
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
     parameter type result_t = srg_pkg::result_t,
-    parameter type out_req_t = srg_pkg::out_req_t
+    parameter type out_req_t = srg_pkg::out_req_t,
+    parameter type cmd_t = srg_qmgr_writer_pkg::writer_cmd_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,14 +38,14 @@ module srg_qmgr_writer
     input  status_e  end_status_i,
 
     // OUTCOME
-    output retire_t                            retire_o,
-    output key_use_t                           key_done_o,
-    output key_install_t                       key_install_o,
-    output logic                               ovf_push_valid_o,
-    input  logic                               ovf_push_ready_i,
-    output ovf_push_t                          ovf_push_o,
-    output logic      [CFG.num_partitions-1:0] busy_o,
-    output logic      [CFG.num_partitions-1:0] cpl_busy_o,
+    output retire_t                               retire_o,
+    output key_use_t                              key_done_o,
+    output key_install_t                          key_install_o,
+    output logic                                  ovf_push_valid_o,
+    input  logic                                  ovf_push_ready_i,
+    output ovf_push_t                             ovf_push_o,
+    output logic         [CFG.num_partitions-1:0] busy_o,
+    output logic         [CFG.num_partitions-1:0] cpl_busy_o,
 
     // OUTPUT SLOTS
     output out_req_t   slot_read_o,
@@ -71,26 +73,23 @@ module srg_qmgr_writer
 
   localparam int unsigned PartW = clog2_min1(CFG.num_partitions);
   localparam int unsigned NumParts = CFG.num_partitions;
-  localparam int unsigned Entries = 4;
-  localparam int unsigned EntryW = 2;
-  localparam int unsigned BDepth = 4;
-  localparam int unsigned SkidDepth = 4;
+  localparam int unsigned Entries = WRITER_ENTRIES;
   localparam int unsigned InfoRamDepth = NumParts * JOB_SLOTS;
   localparam int unsigned InfoRamAddrW = clog2_min1(InfoRamDepth);
   localparam int unsigned CplCountW = 3;
   localparam axi_addr_t CplLast = axi_addr_t'(CPL_BYTES) - 1'b1;
 
-  typedef logic [EntryW-1:0] entry_idx_t;
+  typedef writer_idx_t entry_idx_t;
 
   typedef struct packed {
-    tag_t      tag;
-    opcode_e   opcode;
-    axi_addr_t dst;
-    words_t    words;
-    axi_addr_t dst1;        // s of a signature, as long as r and after it in the slot
-    logic      has_dst1;
-    logic      key_use;
-    slot_id_t  key_slot;
+    tag_t       tag;
+    opcode_e    opcode;
+    axi_addr_t  dst;
+    words_t     words;
+    axi_addr_t  dst1;       // s of a signature, as long as r and after it in the slot
+    logic       has_dst1;
+    logic       key_use;
+    slot_id_t   key_slot;
     size_bits_t size_bits;
   } info_t;
 
@@ -120,22 +119,6 @@ module srg_qmgr_writer
     logic       diverted;
     logic       dropped;
   } entry_t;
-
-  typedef struct packed {
-    logic       cpl;
-    entry_idx_t idx;
-    part_id_t   part;
-    axi_addr_t  addr;
-    logic [7:0] len;
-    logic [6:0] slot_word;
-    core_id_t   core;
-    logic       slot;
-  } cmd_t;
-
-  typedef struct packed {
-    logic       cpl;
-    entry_idx_t idx;
-  } bref_t;
 
   entry_t     [Entries-1:0] entry_q;
   entry_idx_t               tail_q;
@@ -285,18 +268,13 @@ module srg_qmgr_writer
       .allowed_o(cpl_window_ok)
   );
 
-  // COMMAND QUEUE
-  cmd_t [1:0] cmd_q;
-  logic [1:0] cmd_count_q;
-  logic       cmd_room;
-  logic       cmd_pop;
-  logic       cpl_push;
-  logic       data_push;
-  cmd_t       push_cmd;
-  logic       cpl_skip;
-  logic       data_skip;
-
-  assign cmd_room = (cmd_count_q < 2'd2);
+  // COMMANDS
+  logic cmd_room;
+  logic cpl_push;
+  logic data_push;
+  cmd_t push_cmd;
+  logic cpl_skip;
+  logic data_skip;
 
   // the record takes the queue ahead of result bursts
   assign cpl_skip = cpl_wants && (cpl_entry.dropped || part_reset_i[PartW'(cpl_entry.part)]
@@ -327,146 +305,57 @@ module srg_qmgr_writer
   end
 
   // BURST ENGINE
-  typedef enum logic [1:0] {
-    E_IDLE,
-    E_ADDR,
-    E_DATA
-  } engine_e;
+  entry_idx_t record_idx;
+  cpl_t       cur_record;
+  logic       drop;
+  logic       drop_cpl;
+  entry_idx_t drop_idx;
+  logic       answer;
+  logic       answer_cpl;
+  entry_idx_t answer_idx;
+  logic       answer_error;
 
-  engine_e                       engine_q;
-  cmd_t                          cur_q;
-  bref_t      [      BDepth-1:0] bfifo_q;
-  logic       [             2:0] bcount_q;
-  logic       [             1:0] bhead_q;
-  logic                          aw_valid_q;
-  logic       [             8:0] read_beat_q;  // beats fetched for the current burst
-  logic       [             8:0] sent_beat_q;  // beats loaded into the W register
-  logic                          fetch_q;  // a beat was fetched last cycle
-  logic                          fetch_cpl_word_q;
-  host_word_t [   SkidDepth-1:0] skid_q;
-  logic       [             1:0] skid_head_q;
-  logic       [             2:0] skid_count_q;
-  logic                          w_valid_q;
-  host_word_t                    w_data_q;
-  logic       [AXI_DATA_W/8-1:0] w_strb_q;
-  logic                          w_last_q;
-  logic                          head_dropped;
+  assign cur_record = record(entry_q[record_idx]);
 
-  cmd_t                          head_cmd;
-  logic                          engine_start;
-  logic                          engine_drop;
-  logic                          aw_fire;
-  logic                          w_fire;
-  logic                          b_fire;
-  logic                          fetch;
-  logic                          w_load;
-  logic       [             8:0] burst_beats;
-  host_word_t                    fetched_word;
-  cpl_t                          cur_record;
-
-  assign head_cmd = cmd_q[0];
-  // A queued record of a partition in reset is dropped like its result bursts.
-  assign head_dropped = part_reset_i[PartW'(head_cmd.part)];
-  assign engine_start = (engine_q == E_IDLE) && (cmd_count_q != '0) && !head_dropped
-      && (bcount_q < 3'(BDepth));
-  assign engine_drop = (engine_q == E_IDLE) && (cmd_count_q != '0) && head_dropped;
-  assign cmd_pop = engine_start || engine_drop;
-  assign aw_fire = aw_valid_q && m_axi_awready_i;
-  assign w_fire = w_valid_q && m_axi_wready_i;
-  assign b_fire = m_axi_bvalid_i && ready_q;
-  assign burst_beats = 9'(cur_q.len) + 9'd1;
-  assign cur_record = record(entry_q[cur_q.idx]);
-
-  assign fetch = (engine_q == E_DATA) && (read_beat_q < burst_beats)
-      && (skid_count_q + 3'(fetch_q) < 3'(SkidDepth));
-  assign fetched_word = fetch_cpl_word_q ? cur_record[2*HOST_WORD_W-1:HOST_WORD_W]
-                                        : (cur_q.cpl ? cur_record[HOST_WORD_W-1:0]
-                                                     : slot_read_data_i);
-  assign w_load = (skid_count_q != '0) && (!w_valid_q || m_axi_wready_i);
-
-  assign slot_read_o = '{valid: fetch && !cur_q.cpl, addr: cur_q.slot_word + 7'(read_beat_q)};
-  assign slot_read_core_o = cur_q.core;
-  assign slot_read_slot_o = cur_q.slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      engine_q <= E_IDLE;
-      cur_q <= '0;
-      aw_valid_q <= 1'b0;
-      read_beat_q <= '0;
-      sent_beat_q <= '0;
-      fetch_q <= 1'b0;
-      fetch_cpl_word_q <= 1'b0;
-      skid_q <= '0;
-      skid_head_q <= '0;
-      skid_count_q <= '0;
-      w_valid_q <= 1'b0;
-      w_data_q <= '0;
-      w_strb_q <= '0;
-      w_last_q <= 1'b0;
-    end else begin
-      unique case (engine_q)
-        E_IDLE: begin
-          if (engine_start) begin
-            cur_q <= head_cmd;
-            aw_valid_q <= 1'b1;
-            read_beat_q <= '0;
-            sent_beat_q <= '0;
-            engine_q <= E_ADDR;
-          end
-        end
-        E_ADDR: begin
-          if (aw_fire) begin
-            aw_valid_q <= 1'b0;
-            engine_q   <= E_DATA;
-          end
-        end
-        E_DATA: begin
-          if (w_fire && w_last_q) engine_q <= E_IDLE;
-        end
-        default: engine_q <= E_IDLE;
-      endcase
-
-      // beat fetch, one cycle to the skid buffer
-      fetch_q <= fetch;
-      fetch_cpl_word_q <= fetch && cur_q.cpl && (read_beat_q != '0);
-      if (fetch) read_beat_q <= read_beat_q + 1'b1;
-
-      begin
-        logic [2:0] count;
-        count = skid_count_q;
-        if (w_load) begin
-          skid_head_q <= skid_head_q + 1'b1;
-          count = count - 1'b1;
-        end
-        if (fetch_q) begin
-          skid_q[skid_head_q+2'(skid_count_q)] <= fetched_word;
-          count = count + 1'b1;
-        end
-        skid_count_q <= count;
-      end
-
-      // A partition reset turns the remaining beats of its burst into empty beats.
-      if (w_load) begin
-        w_valid_q <= 1'b1;
-        w_data_q <= part_reset_i[PartW'(cur_q.part)] ? '0 : skid_q[skid_head_q];
-        w_strb_q <= part_reset_i[PartW'(cur_q.part)] ? '0 : '1;
-        w_last_q <= (sent_beat_q + 1'b1 == burst_beats);
-        sent_beat_q <= sent_beat_q + 1'b1;
-      end else if (w_fire) begin
-        w_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign m_axi_awvalid_o = aw_valid_q;
-  assign m_axi_awaddr_o  = cur_q.addr;
-  assign m_axi_awlen_o   = cur_q.len;
-  assign m_axi_wvalid_o  = w_valid_q;
-  assign m_axi_wdata_o   = w_data_q;
-  assign m_axi_wstrb_o   = w_strb_q;
-  assign m_axi_wlast_o   = w_last_q;
-  assign m_axi_bready_o  = ready_q;
+  srg_qmgr_writer_burst #(
+      .CFG      (CFG),
+      .cmd_t    (cmd_t),
+      .out_req_t(out_req_t)
+  ) u_burst (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ready_i         (ready_q),
+      .windows_i       (windows_i),
+      .part_reset_i    (part_reset_i),
+      .push_i          (cpl_push || data_push),
+      .push_cmd_i      (push_cmd),
+      .room_o          (cmd_room),
+      .record_idx_o    (record_idx),
+      .record_i        (cur_record),
+      .drop_o          (drop),
+      .drop_cpl_o      (drop_cpl),
+      .drop_idx_o      (drop_idx),
+      .answer_o        (answer),
+      .answer_cpl_o    (answer_cpl),
+      .answer_idx_o    (answer_idx),
+      .answer_error_o  (answer_error),
+      .slot_read_o     (slot_read_o),
+      .slot_read_core_o(slot_read_core_o),
+      .slot_read_slot_o(slot_read_slot_o),
+      .slot_read_data_i(slot_read_data_i),
+      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_awaddr_o  (m_axi_awaddr_o),
+      .m_axi_awlen_o   (m_axi_awlen_o),
+      .m_axi_wvalid_o  (m_axi_wvalid_o),
+      .m_axi_wready_i  (m_axi_wready_i),
+      .m_axi_wdata_o   (m_axi_wdata_o),
+      .m_axi_wstrb_o   (m_axi_wstrb_o),
+      .m_axi_wlast_o   (m_axi_wlast_o),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_bresp_i   (m_axi_bresp_i)
+  );
 
   // RETIRE
   entry_t       head_entry;
@@ -512,13 +401,33 @@ module srg_qmgr_writer
   assign ecc_import = head_entry.info.opcode == OP_ECC_IMPORT;
   assign import_curve = bits_curve(head_entry.info.size_bits);
   assign key_install_o = '{
-          valid: retire && head_kind != RETIRE_DROP && record_status(head_entry) == ST_OK
-              && (head_entry.info.opcode == OP_RSA_IMPORT || ecc_import),
+          valid:
+          retire
+          &&
+          head_kind
+          !=
+          RETIRE_DROP
+          &&
+          record_status
+          (
+              head_entry
+          ) ==
+          ST_OK
+          && (
+          head_entry.info.opcode == OP_RSA_IMPORT || ecc_import
+          ),
           part: head_entry.part,
           slot: head_entry.info.key_slot,
           kind: ecc_import ? curve_key_kind(import_curve) : KEY_KIND_RSA,
-          length: ecc_import ? ecc_record_slots(import_curve)
-                             : rsa_record_slots(head_entry.info.size_bits)
+          length:
+          ecc_import
+          ?
+          ecc_record_slots(import_curve)
+          :
+          rsa_record_slots
+          (
+              head_entry.info.size_bits
+          )
       };
 
   assign slot_release_valid_o = retire && head_entry.from_guard && head_entry.has_data;
@@ -526,9 +435,6 @@ module srg_qmgr_writer
   assign slot_release_slot_o = head_entry.slot;
 
   // QUEUE STATE
-  bref_t b_head;
-  assign b_head = bfifo_q[bhead_q];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
@@ -546,11 +452,6 @@ module srg_qmgr_writer
       data_words_q <= '0;
       data_slot_word_q <= '0;
       cpl_count_q <= '0;
-      cmd_q <= '0;
-      cmd_count_q <= '0;
-      bfifo_q <= '0;
-      bcount_q <= '0;
-      bhead_q <= '0;
     end else begin
       ready_q <= 1'b1;
 
@@ -611,8 +512,8 @@ module srg_qmgr_writer
           if (data_words_q == beats) begin
             if (!data_second_q && data_entry.info.has_dst1) begin
               data_second_q <= 1'b1;
-              data_addr_q <= data_entry.info.dst1;
-              data_words_q <= data_entry.info.words;
+              data_addr_q   <= data_entry.info.dst1;
+              data_words_q  <= data_entry.info.words;
             end else begin
               entry_q[data_ptr_q].data_done <= 1'b1;
               data_ptr_q <= data_ptr_q + 1'b1;
@@ -643,59 +544,33 @@ module srg_qmgr_writer
         end
       end
 
-      // command queue
-      begin
-        logic [1:0] count;
-        count = cmd_count_q;
-        if (cmd_pop) begin
-          cmd_q[0] <= cmd_q[1];
-          count = count - 1'b1;
-        end
-        if (cpl_push || data_push) begin
-          cmd_q[count[0]] <= push_cmd;
-          count = count + 1'b1;
-        end
-        cmd_count_q <= count;
-      end
-
       // answered bursts, a dropped one included
       for (int i = 0; i < Entries; i++) begin
         logic dropped_burst;
         logic answered_burst;
-        dropped_burst  = engine_drop && !head_cmd.cpl && head_cmd.idx == entry_idx_t'(i);
-        answered_burst = b_fire && !b_head.cpl && b_head.idx == entry_idx_t'(i);
+        dropped_burst  = drop && !drop_cpl && drop_idx == entry_idx_t'(i);
+        answered_burst = answer && !answer_cpl && answer_idx == entry_idx_t'(i);
         if (dropped_burst || answered_burst) begin
           entry_q[i].done <= entry_q[i].done + 3'(dropped_burst) + 3'(answered_burst);
         end
       end
 
-      if (engine_drop && head_cmd.cpl) begin
-        entry_q[head_cmd.idx].cpl_done <= 1'b1;
-        entry_q[head_cmd.idx].dropped  <= 1'b1;
+      if (drop && drop_cpl) begin
+        entry_q[drop_idx].cpl_done <= 1'b1;
+        entry_q[drop_idx].dropped  <= 1'b1;
       end
 
-      // write responses, in issue order
-      begin
-        logic [2:0] count;
-        count = bcount_q;
-        if (aw_fire) begin
-          bfifo_q[2'(bhead_q+2'(bcount_q))] <= '{cpl: cur_q.cpl, idx: cur_q.idx};
-          count = count + 1'b1;
-        end
-        if (b_fire) begin
-          bhead_q <= bhead_q + 1'b1;
-          count = count - 1'b1;
-          if (b_head.cpl) begin
-            entry_q[b_head.idx].cpl_done <= 1'b1;
-            if (m_axi_bresp_i != AXI_RESP_OKAY) begin
-              entry_q[b_head.idx].cpl_error <= 1'b1;
-              entry_q[b_head.idx].cpl_cause <= ST_WRITE_ERROR;
-            end
-          end else if (m_axi_bresp_i != AXI_RESP_OKAY) begin
-            entry_q[b_head.idx].write_error <= 1'b1;
+      // write responses
+      if (answer) begin
+        if (answer_cpl) begin
+          entry_q[answer_idx].cpl_done <= 1'b1;
+          if (answer_error) begin
+            entry_q[answer_idx].cpl_error <= 1'b1;
+            entry_q[answer_idx].cpl_cause <= ST_WRITE_ERROR;
           end
+        end else if (answer_error) begin
+          entry_q[answer_idx].write_error <= 1'b1;
         end
-        bcount_q <= count;
       end
 
       // records on the bus, per partition
@@ -726,47 +601,6 @@ module srg_qmgr_writer
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(
-      m_axi_awaddr_o
-  ) && $stable(
-      m_axi_awlen_o
-  ));
-
-  a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(
-      m_axi_wdata_o
-  ) && $stable(
-      m_axi_wstrb_o
-  ) && $stable(
-      m_axi_wlast_o
-  ));
-
-  // every issued burst lies in a write window of its partition and inside one 4 KiB page
-  logic      aw_window_ok;
-  axi_addr_t aw_last;
-
-  assign aw_last = m_axi_awaddr_o + ((axi_addr_t'(m_axi_awlen_o) + 1'b1) << 3) - 1'b1;
-
-  srg_qmgr_window #(
-      .NUM_WINDOWS(CFG.num_windows)
-  ) u_check_window (
-      .windows_i(windows_i[cur_q.part]),
-      .first_i  (m_axi_awaddr_o),
-      .last_i   (aw_last),
-      .write_i  (1'b1),
-      .allowed_o(aw_window_ok)
-  );
-
-  a_aw_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid_o |-> aw_window_ok);
-
-  a_aw_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axi_awvalid_o |-> aw_last[AXI_ADDR_W-1:12] == m_axi_awaddr_o[AXI_ADDR_W-1:12]);
-
   a_record_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_push |-> cpl_entry.done == cpl_entry.issued && cpl_entry.data_done);
@@ -775,17 +609,9 @@ module srg_qmgr_writer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slot_release_valid_o |-> head_entry.done == head_entry.issued);
 
-  a_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid_i |-> bcount_q != '0);
-
   a_dst1_as_long :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_valid_i && rec_i.dst1_words != '0 |-> rec_i.dst1_words == rec_i.dst0_words);
-
-  a_no_overflow_of_skid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_q |-> skid_count_q < 3'(SkidDepth) || w_load);
-
 `endif
 
 endmodule
