@@ -6,6 +6,8 @@ srg_qmgr_cost.sv
 srg_qmgr_read.sv
 srg_qmgr_validate.sv
 srg_qmgr_stage.sv
+srg_qmgr_writer_pkg.sv
+srg_qmgr_writer_burst.sv
 srg_qmgr_writer.sv
 srg_qmgr.sv
 ram_1r1w_formal.sv

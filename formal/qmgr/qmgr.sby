@@ -30,6 +30,8 @@ files.f
 ../../rtl/host/srg_qmgr_read.sv
 ../../rtl/host/srg_qmgr_validate.sv
 ../../rtl/host/srg_qmgr_stage.sv
+../../rtl/host/srg_qmgr_writer_pkg.sv
+../../rtl/host/srg_qmgr_writer_burst.sv
 ../../rtl/host/srg_qmgr_writer.sv
 ../../rtl/host/srg_qmgr.sv
 ../sched/ram_1r1w_formal.sv
