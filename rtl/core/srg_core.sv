@@ -3,25 +3,31 @@ module srg_core
   import srg_pkg::*;
   import srg_core_pkg::*;
 #(
-    parameter srg_pkg::srg_cfg_t CFG     = srg_pkg::SRG_DEFAULT_CFG,
-    parameter int unsigned       CORE_ID = 0
+    parameter srg_pkg::srg_cfg_t CFG         = srg_pkg::SRG_DEFAULT_CFG,
+    parameter int unsigned       CORE_ID     = 0,
+    parameter type               dispatch_t  = srg_pkg::dispatch_t,
+    parameter type               core_done_t = srg_pkg::core_done_t,
+    parameter type               stage_req_t = srg_pkg::stage_req_t,
+    parameter type               stage_rsp_t = srg_pkg::stage_rsp_t,
+    parameter type               key_req_t   = srg_pkg::key_req_t,
+    parameter type               key_rsp_t   = srg_pkg::key_rsp_t
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  srg_pkg::frame_phase_t       frame_i,
     // DISPATCH
     input  logic                        dispatch_valid_i,
-    input  srg_pkg::dispatch_t          dispatch_i,
+    input  dispatch_t                   dispatch_i,
     output logic                        idle_o,
     input  logic                        entropy_valid_i,
     input  srg_pkg::host_word_t         entropy_word_i,
     input  logic                        abort_i,
     // STAGING
-    output srg_pkg::stage_req_t         stage_req_o,
-    input  srg_pkg::stage_rsp_t         stage_rsp_i,
+    output stage_req_t                  stage_req_o,
+    input  stage_rsp_t                  stage_rsp_i,
     // KEY STORE
-    output srg_pkg::key_req_t           key_req_o,
-    input  srg_pkg::key_rsp_t           key_rsp_i,
+    output key_req_t                    key_req_o,
+    input  key_rsp_t                    key_rsp_i,
     // OUTPUT SLOT
     output logic                        out_wr_o,
     output logic                  [6:0] out_addr_o,
@@ -34,7 +40,7 @@ module srg_core
     input  srg_pkg::host_word_t         ho_rdata_i,
     // COMPLETION
     output logic                        done_valid_o,
-    output srg_pkg::core_done_t         done_o
+    output core_done_t                  done_o
 );
 
   localparam int unsigned SCRUB_WORDS = OPND_REGS * max_words(CFG);
@@ -286,7 +292,8 @@ module srg_core
   end
 
   srg_expseq #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .dispatch_t(dispatch_t)
   ) u_expseq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -315,7 +322,8 @@ module srg_core
   );
 
   srg_eccseq #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .dispatch_t(dispatch_t)
   ) u_eccseq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -475,8 +483,12 @@ module srg_core
   digit_t    xfer_rdata;
 
   srg_core_xfer #(
-      .CFG    (CFG),
-      .CORE_ID(CORE_ID)
+      .CFG        (CFG),
+      .CORE_ID    (CORE_ID),
+      .stage_req_t(stage_req_t),
+      .stage_rsp_t(stage_rsp_t),
+      .key_req_t  (key_req_t),
+      .key_rsp_t  (key_rsp_t)
   ) u_xfer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

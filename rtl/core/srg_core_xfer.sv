@@ -3,8 +3,14 @@ module srg_core_xfer
   import srg_pkg::*;
   import srg_core_pkg::*;
 #(
-    parameter srg_cfg_t    CFG     = SRG_DEFAULT_CFG,
-    parameter int unsigned CORE_ID = 0
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter int unsigned CORE_ID = 0,
+    parameter type xfer_req_t = srg_core_pkg::xfer_req_t,
+    parameter type xfer_rsp_t = srg_core_pkg::xfer_rsp_t,
+    parameter type stage_req_t = srg_pkg::stage_req_t,
+    parameter type stage_rsp_t = srg_pkg::stage_rsp_t,
+    parameter type key_req_t = srg_pkg::key_req_t,
+    parameter type key_rsp_t = srg_pkg::key_rsp_t
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,

@@ -2,7 +2,12 @@
 module srg_guard
   import srg_pkg::*;
 #(
-    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter type dispatch_t = srg_pkg::dispatch_t,
+    parameter type ho_free_t = srg_pkg::ho_free_t,
+    parameter type job_end_t = srg_pkg::job_end_t,
+    parameter type result_t = srg_pkg::result_t,
+    parameter type out_req_t = srg_pkg::out_req_t
 ) (
     input logic clk_i,
     input logic rst_ni,
