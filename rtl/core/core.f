@@ -23,6 +23,8 @@ rtl/core/srg_seq_issue.sv
 rtl/core/srg_expseq_rom.sv
 rtl/core/srg_expseq_window.sv
 rtl/core/srg_expseq_decode.sv
+rtl/core/srg_expseq_scan.sv
+rtl/core/srg_expseq_sizes.sv
 rtl/core/srg_expseq.sv
 rtl/core/srg_eccseq_rom.sv
 rtl/core/srg_eccseq.sv

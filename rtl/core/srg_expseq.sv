@@ -101,35 +101,38 @@ module srg_expseq
   logic                      pass_q;
   bank_e                     check_bank_q;
   digit_t                    low_q;
-  pos_t                      zeros_q;
-  pos_t                      length_q;
-  logic                      found_q;
   logic                      witness_q;
   logic                      decided_q;
   logic                      less_q;
   logic                      equal_q;
   logic                      abort_q;
-  words_t                    scan_q;
   logic                      done_q;
   status_e                   status_q;
   logic       [         7:0] result_q;
 
 
-  // WINDOW WIDTH
-  // Optimal widths of "Modular Exponentiation by 2^k-Numeral System" (Table 3), capped so that
-  // 2^k - 1 entries and the exponent fit 16 registers of M words.
-  function automatic width_t window_width(size_bits_t exp_bits, words_t words);
-    width_t width;
-    if (exp_bits <= 6) width = 3'd1;
-    else if (exp_bits <= 34) width = 3'd2;
-    else if (exp_bits <= 121) width = 3'd3;
-    else if (exp_bits <= 368) width = 3'd4;
-    else if (exp_bits <= 1043) width = 3'd5;
-    else width = 3'd6;
-    if (width == 3'd6 && 32'(words) > M / 4) width = 3'd5;
-    if (width == 3'd5 && 32'(words) > M / 2) width = 3'd4;
-    return width;
-  endfunction
+  // EXPONENT SCAN
+  logic                      scan_start;
+  words_t                    scan_index;
+  logic                      scan_last;
+  pos_t                      scan_zeros;
+  pos_t                      scan_length;
+
+  assign scan_start = state_q == ST_RUN && !abort_q && inst.kind == U_SCAN;
+
+  srg_expseq_scan u_scan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (scan_start),
+      .active_i     (state_q == ST_SCAN),
+      .length_mode_i(uscan_e'(inst.op) == SC_LENGTH),
+      .words_i      (sizes_q.work),
+      .rdata_i      (exp_rdata_i),
+      .index_o      (scan_index),
+      .last_o       (scan_last),
+      .zeros_o      (scan_zeros),
+      .length_o     (scan_length)
+  );
 
   // SCANNED LENGTH
   // r_top is the position of the top bit of 32 m, the exponent of R.
@@ -146,8 +149,8 @@ module srg_expseq
     end
   end
 
-  assign top_bit = length_q - pos_t'(1);
-  assign fill_count = (count_t'(sizes_q.work) << 5) - count_t'(length_q) + count_t'(1);
+  assign top_bit = scan_length - pos_t'(1);
+  assign fill_count = (count_t'(sizes_q.work) << 5) - count_t'(scan_length) + count_t'(1);
 
   // DECODE
   words_t          op_words;
@@ -238,9 +241,9 @@ module srg_expseq
     if ((state_q == ST_DIGIT || state_q == ST_CHECK) && read_phase_q != 2'd2) begin
       exp_rd_o.en   = 1'b1;
       exp_rd_o.addr = read_addr_q + ram_addr_t'(read_phase_q[0]);
-    end else if (state_q == ST_SCAN && scan_q != sizes_q.work) begin
+    end else if (state_q == ST_SCAN && !scan_last) begin
       exp_rd_o.en   = 1'b1;
-      exp_rd_o.addr = exp_addr_q + ram_addr_t'(scan_q);
+      exp_rd_o.addr = exp_addr_q + ram_addr_t'(scan_index);
     end
   end
 
@@ -256,29 +259,6 @@ module srg_expseq
     end
   end
 
-  // WORD SCANS
-  function automatic pos_t word_length(digit_t word);
-    pos_t length;
-    length = '0;
-    for (int bit_index = 0; bit_index < DIGIT_W; bit_index++) begin
-      if (word[bit_index]) begin
-        length = pos_t'(bit_index + 1);
-      end
-    end
-    return length;
-  endfunction
-
-  function automatic pos_t word_zeros(digit_t word);
-    pos_t zeros;
-    zeros = pos_t'(DIGIT_W);
-    for (int bit_index = DIGIT_W - 1; bit_index >= 0; bit_index--) begin
-      if (word[bit_index]) begin
-        zeros = pos_t'(bit_index);
-      end
-    end
-    return zeros;
-  endfunction
-
   // CONDITIONS
   logic jump_taken;
   count_t count_next;
@@ -287,7 +267,7 @@ module srg_expseq
 
   assign count_next = count_q - count_t'(1);
   assign table_next = table_q + (table_odd_q ? slot_idx_t'(2) : slot_idx_t'(1));
-  assign in_tail    = zeros_q <= pos_t'(MR_TAIL_BITS);
+  assign in_tail    = scan_zeros <= pos_t'(MR_TAIL_BITS);
 
   always_comb begin
     case (ujump_e'(inst.op))
@@ -377,13 +357,17 @@ module srg_expseq
   );
 
   // JOB SIZES
-  words_t  job_words;
-  words_t  half_even;
-  offset_t exp_host;
+  sizes_t job_sizes;
+  width_t job_width;
 
-  assign job_words = words_t'(dispatch_i.job.size_bits >> 5);
-  assign half_even = ((job_words >> 1) + words_t'(1)) & ~words_t'(1);
-  assign exp_host  = offset_t'((17'(dispatch_i.job.exp_bits) + 17'd63) >> 6);
+  srg_expseq_sizes #(
+      .CFG(CFG)
+  ) u_sizes (
+      .size_bits_i(dispatch_i.job.size_bits),
+      .exp_bits_i (dispatch_i.job.exp_bits),
+      .sizes_o    (job_sizes),
+      .width_o    (job_width)
+  );
 
   // SEQUENCER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -414,15 +398,11 @@ module srg_expseq
       check_bank_q <= BANK_A;
       k_q          <= '0;
       low_q        <= '0;
-      zeros_q      <= '0;
-      length_q     <= '0;
-      found_q      <= 1'b0;
       witness_q    <= 1'b0;
       decided_q    <= 1'b0;
       less_q       <= 1'b0;
       equal_q      <= 1'b0;
       abort_q      <= 1'b0;
-      scan_q       <= '0;
       done_q       <= 1'b0;
       status_q     <= ST_OK;
       result_q     <= '0;
@@ -452,18 +432,8 @@ module srg_expseq
                 dispatch_i.job.opcode inside {OP_RSA_MODEXP, OP_RSA_MR_ROUND};
             half_q <= dispatch_i.half;
             exp_bits_q <= dispatch_i.job.exp_bits;
-            k_q <= window_width(dispatch_i.job.exp_bits, job_words);
-            sizes_q.size_bits <= dispatch_i.job.size_bits;
-            sizes_q.m <= job_words;
-            sizes_q.half <= job_words >> 1;
-            sizes_q.half_even <= half_even;
-            sizes_q.exp_words <= (exp_host == '0) ? words_t'(2) : words_t'(exp_host << 1);
-            sizes_q.work <= job_words;
-            sizes_q.host <= offset_t'(dispatch_i.job.size_bits >> 6);
-            sizes_q.exp_host <= exp_host;
-            sizes_q.half_field <= offset_t'((dispatch_i.job.size_bits + 16'd1023) >> 10) << 3;
-            sizes_q.full_field <= offset_t'((dispatch_i.job.size_bits + 16'd511) >> 9) << 3;
-            sizes_q.blob_field <= offset_t'(half_even) >> 1;
+            k_q <= job_width;
+            sizes_q <= job_sizes;
           end
         end
 
@@ -521,7 +491,7 @@ module srg_expseq
                   S_WORDS: begin
                     case (inst.imm[1:0])
                       2'd1: sizes_q.work <= sizes_q.half;
-                      2'd2: sizes_q.work <= words_t'((length_q + pos_t'(DIGIT_W - 1)) >> 5);
+                      2'd2: sizes_q.work <= words_t'((scan_length + pos_t'(DIGIT_W - 1)) >> 5);
                       default: sizes_q.work <= sizes_q.m;
                     endcase
                   end
@@ -545,10 +515,6 @@ module srg_expseq
               U_SCAN: begin
                 exp_addr_q <= register_addr;
                 exp_bank_q <= sel_x.where.bank;
-                zeros_q    <= '0;
-                length_q   <= '0;
-                found_q    <= 1'b0;
-                scan_q     <= '0;
                 state_q    <= ST_SCAN;
               end
               U_FLAG: begin
@@ -556,11 +522,11 @@ module srg_expseq
                 if (uflag_e'(inst.op) == FL_RESULT) begin
                   equal_q <= witness_q;
                 end else if (uflag_e'(inst.op) == FL_MINUS_ONE) begin
-                  if (equal_q && in_tail && pos_q != '0 && pos_q <= zeros_q) begin
+                  if (equal_q && in_tail && pos_q != '0 && pos_q <= scan_zeros) begin
                     witness_q <= 1'b1;
                     decided_q <= 1'b1;
                   end
-                end else if (equal_q && in_tail && pos_q == zeros_q) begin
+                end else if (equal_q && in_tail && pos_q == scan_zeros) begin
                   witness_q <= 1'b1;
                   decided_q <= 1'b1;
                 end
@@ -654,23 +620,7 @@ module srg_expseq
         end
 
         default: begin
-          scan_q <= scan_q + words_t'(1);
-          if (scan_q != '0) begin
-            if (uscan_e'(inst.op) == SC_LENGTH) begin
-              if (exp_rdata_i != '0) begin
-                length_q <= (pos_t'(words_t'(scan_q - words_t'(1))) << 5) +
-                    word_length(exp_rdata_i);
-              end
-            end else if (!found_q) begin
-              if (exp_rdata_i == '0) begin
-                zeros_q <= zeros_q + pos_t'(DIGIT_W);
-              end else begin
-                zeros_q <= zeros_q + word_zeros(exp_rdata_i);
-                found_q <= 1'b1;
-              end
-            end
-          end
-          if (scan_q == sizes_q.work) begin
+          if (scan_last) begin
             state_q <= ST_RUN;
             pc_q    <= pc_q + pc_t'(1);
           end

@@ -1,0 +1,94 @@
+// Exponent register scan for the exponentiation sequencer: bit length or trailing zeros.
+module srg_expseq_scan
+  import srg_pkg::*;
+  import srg_core_pkg::*;
+  import srg_expseq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic   start_i,        // U_SCAN taken, counts cleared
+    input  logic   active_i,       // the sequencer is in its scan state
+    input  logic   length_mode_i,  // SC_LENGTH, else trailing zeros
+    input  words_t words_i,        // working size in words
+    input  digit_t rdata_i,        // word scanned, the cycle after its read
+    output words_t index_o,        // word read this cycle
+    output logic   last_o,         // every word read, the scan ends
+    output pos_t   zeros_o,
+    output pos_t   length_o
+);
+
+  words_t scan_q;
+  pos_t   zeros_q;
+  pos_t   length_q;
+  logic   found_q;
+
+  function automatic pos_t word_length(digit_t word);
+    pos_t length;
+    length = '0;
+    for (int bit_index = 0; bit_index < DIGIT_W; bit_index++) begin
+      if (word[bit_index]) begin
+        length = pos_t'(bit_index + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic pos_t word_zeros(digit_t word);
+    pos_t zeros;
+    zeros = pos_t'(DIGIT_W);
+    for (int bit_index = DIGIT_W - 1; bit_index >= 0; bit_index--) begin
+      if (word[bit_index]) begin
+        zeros = pos_t'(bit_index);
+      end
+    end
+    return zeros;
+  endfunction
+
+  // WORD SCAN
+  // The first cycle only reads, so each word is counted the cycle after its read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q   <= '0;
+      zeros_q  <= '0;
+      length_q <= '0;
+      found_q  <= 1'b0;
+    end else if (start_i) begin
+      scan_q   <= '0;
+      zeros_q  <= '0;
+      length_q <= '0;
+      found_q  <= 1'b0;
+    end else if (active_i) begin
+      scan_q <= scan_q + words_t'(1);
+      if (scan_q != '0) begin
+        if (length_mode_i) begin
+          if (rdata_i != '0) begin
+            length_q <= (pos_t'(words_t'(scan_q - words_t'(1))) << 5) + word_length(rdata_i);
+          end
+        end else if (!found_q) begin
+          if (rdata_i == '0) begin
+            zeros_q <= zeros_q + pos_t'(DIGIT_W);
+          end else begin
+            zeros_q <= zeros_q + word_zeros(rdata_i);
+            found_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign index_o  = scan_q;
+  assign last_o   = scan_q == words_i;
+  assign zeros_o  = zeros_q;
+  assign length_o = length_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_not_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && active_i));
+
+  a_scan_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_i |-> scan_q <= words_i);
+`endif
+
+endmodule
