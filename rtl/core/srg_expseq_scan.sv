@@ -26,9 +26,9 @@ module srg_expseq_scan
   function automatic pos_t word_length(digit_t word);
     pos_t length;
     length = '0;
-    for (int bit_index = 0; bit_index < DIGIT_W; bit_index++) begin
-      if (word[bit_index]) begin
-        length = pos_t'(bit_index + 1);
+    for (int position = 0; position < DIGIT_W; position++) begin
+      if (word[position]) begin
+        length = pos_t'(position + 1);
       end
     end
     return length;
@@ -37,9 +37,9 @@ module srg_expseq_scan
   function automatic pos_t word_zeros(digit_t word);
     pos_t zeros;
     zeros = pos_t'(DIGIT_W);
-    for (int bit_index = DIGIT_W - 1; bit_index >= 0; bit_index--) begin
-      if (word[bit_index]) begin
-        zeros = pos_t'(bit_index);
+    for (int position = DIGIT_W - 1; position >= 0; position--) begin
+      if (word[position]) begin
+        zeros = pos_t'(position);
       end
     end
     return zeros;

@@ -42,6 +42,7 @@ module srg_sched_crt
   localparam int unsigned NumParts = CFG.num_partitions;
   localparam int unsigned NumEntries = CFG.num_cores;
   localparam int unsigned PartW = clog2_min1(NumParts);
+  localparam int unsigned EntryW = clog2_min1(NumEntries);
 
   crt_t [NumEntries-1:0] crt_q;
 
@@ -150,7 +151,7 @@ module srg_sched_crt
 
   complete_taken_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   complete_go_i |-> complete_o[complete_entry_i])
+                   complete_go_i |-> complete_o[EntryW'(complete_entry_i)])
   else $error("CRT record %0d completed before both halves ended", complete_entry_i);
 `endif
 
