@@ -222,11 +222,11 @@ module sched_formal
   assign go_head = dut.go_head;
   assign sub_valid = dut.sub_valid_q;
   assign sub_waiting = dut.sub_q;
-  assign act = dut.act_q;
+  assign act = dut.u_pick.act_q;
   assign act_part = dut.act_part_q;
-  assign act_rr = dut.act_rr_q;
-  assign act_rr_candidates = dut.act_rr_candidates_q;
-  assign rr_last = dut.rr_last_q;
+  assign act_rr = dut.u_pick.act_rr_q;
+  assign act_rr_candidates = dut.u_pick.act_rr_candidates_q;
+  assign rr_last = dut.u_pick.rr_last_q;
   assign deficit = dut.u_deficit.deficit_q;
   assign quantum = dut.u_deficit.quantum_q;
   assign head_valid = dut.u_queue.head_valid_q;
@@ -238,7 +238,7 @@ module sched_formal
     assign run_entry[core] = dut.run_q[core].entry;
     assign run_charge[core] = dut.run_q[core].charge;
     assign done_pending[core] = dut.done_pending_q[core];
-    assign done_used[core] = dut.done_q[core].used;
+    assign done_used[core] = dut.u_done.done_q[core].used;
   end
 
   for (genvar entry = 0; entry < NumCores; entry++) begin : g_record_probe
