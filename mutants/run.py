@@ -120,11 +120,17 @@ def main():
         if len(fields) != 2 or not fields[1].strip():
             sys.exit(f"mutants: {args.known}: a known survivor needs an id and a reason: {fields}")
         known[fields[0]] = fields[1]
-    rows = [row for row in read_rows(args.table)
-            if (row["id"] in args.ids if args.ids else row["unit"] in joined)]
+    table = read_rows(args.table)
+    if args.ids:
+        ids = [name for item in args.ids for name in item.split(",") if name]
+        missing = sorted(set(ids) - {row["id"] for row in table})
+        if missing:
+            sys.exit(f"mutants: no such row: {' '.join(missing)}")
+        rows = [row for row in table if row["id"] in ids]
+    else:
+        rows = [row for row in table if row["unit"] in joined]
     if not rows:
-        print("mutants: no row of a joined unit to run")
-        return
+        sys.exit("mutants: no row of a joined unit to run")
     if not args.runtime_mark:
         sys.exit("mutants: the simulator's run-time message pattern is not set")
     try:
