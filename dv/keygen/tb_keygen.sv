@@ -95,6 +95,7 @@ module tb_keygen;
       .key_rsp_i      (key_rsp),
       .install_o      (install),
       .install_ready_i(install_ready),
+      .record_quiet_i ('1),
       .entropy_valid_i(entropy_valid),
       .entropy_ready_o(entropy_ready),
       .entropy_word_i (entropy_word),

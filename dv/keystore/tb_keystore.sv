@@ -1,4 +1,4 @@
-// Key store ports, ownership refusal, use counts and zeroization of srg_keystore.
+// Key store ports, ownership refusal, record claims, use counts and zeroization of srg_keystore.
 `timescale 1ns / 1ps
 
 module tb_keystore;
@@ -15,6 +15,8 @@ module tb_keystore;
   localparam int unsigned WORDS = SLOTS * SLOT_WORDS;
   localparam int unsigned SHARED = CORES;  // requester index of the shared port
   localparam int unsigned HISTORY = 16;
+  localparam logic [2:0] ENGINE_WAIT = 3'd3;  // zeroization engine states
+  localparam logic [2:0] ENGINE_WRITE = 3'd4;
 
   // BOOKKEEPING
   int unsigned passed = 0;
@@ -43,9 +45,15 @@ module tb_keystore;
   key_rsp_t                    shared_rsp;
   key_owner_t      [SLOTS-1:0] owner = '0;
   logic            [SLOTS-1:0] key_valid;
+  logic            [SLOTS-1:0] key_writing;
+  logic            [SLOTS-1:0] key_quiet;
   key_install_t                install = '0;
-  key_use_t                    use_accept = '0;
-  key_use_t                    use_done = '0;
+  key_use_t                    check_release = '0;
+  key_use_t                    done_release = '0;
+  logic            [PARTS-1:0] part_clear = '0;
+  key_lookup_req_t             kg_claim = '0;
+  logic            [PARTS-1:0] kg_free = '1;
+  logic            [PARTS-1:0] kg_quiet;
   key_lookup_req_t             lookup_req = '0;
   key_lookup_t                 lookup;
   key_zero_req_t               job_zero = '0;
@@ -75,11 +83,17 @@ module tb_keystore;
       .shared_rsp_o      (shared_rsp),
       .owner_i           (owner),
       .key_valid_o       (key_valid),
-      .install_i         (install),
-      .use_accept_i      (use_accept),
-      .use_done_i        (use_done),
+      .key_writing_o     (key_writing),
+      .key_quiet_o       (key_quiet),
       .lookup_i          (lookup_req),
       .lookup_o          (lookup),
+      .check_release_i   (check_release),
+      .done_release_i    (done_release),
+      .install_i         (install),
+      .part_clear_i      (part_clear),
+      .kg_claim_i        (kg_claim),
+      .kg_free_i         (kg_free),
+      .kg_quiet_o        (kg_quiet),
       .job_zero_req_i    (job_zero),
       .job_zero_ready_o  (job_zero_ready),
       .job_zero_rsp_o    (job_zero_rsp),
@@ -304,7 +318,7 @@ module tb_keystore;
         ) != 0 && owner[slot].assigned) ? owner[slot].owner : part_id_t'($urandom_range(
             PARTS - 1
         ));
-        lookup_req <= '{valid: 1'b1, part: part, slot: slot};
+        lookup_req <= '{valid: 1'b1, part: part, slot: slot, claim: KEY_CLAIM_NONE, length: '0};
         lookup_expect.error = owns(part, slot);
         lookup_expect.data = 64'({
           valid_model[slot],
@@ -361,24 +375,46 @@ module tb_keystore;
     @(negedge clk);
   endtask
 
+  // One claim by lookup, and whether it was granted.
+  task automatic claim(key_claim_e kind, part_id_t part, slot_id_t slot, int length,
+                       output logic granted);
+    @(negedge clk);
+    lookup_req <= '{valid: 1'b1, part: part, slot: slot, claim: kind, length: KEY_LEN_W'(length)};
+    @(negedge clk);
+    lookup_req <= '0;
+    granted = lookup.granted;
+    if (granted && kind == KEY_CLAIM_USE) use_model[slot]++;
+  endtask
+
+  // A user counted by its owner, or ended by the completion writer.
   task automatic use_event(logic accept, slot_id_t slot);
-    @(negedge clk);
+    logic granted;
     if (accept) begin
-      use_accept <= '{valid: 1'b1, slot: slot};
-      use_model[slot]++;
+      claim(KEY_CLAIM_USE, owner[slot].owner, slot, 0, granted);
+      check("use claim granted", 64'(granted), 1);
     end else begin
-      use_done <= '{valid: 1'b1, slot: slot};
+      @(negedge clk);
+      done_release <= '{valid: 1'b1, slot: slot, claim: KEY_CLAIM_USE};
       use_model[slot]--;
+      @(negedge clk);
+      done_release <= '0;
     end
+  endtask
+
+  task automatic give_back(logic from_writer, key_claim_e kind, slot_id_t slot);
     @(negedge clk);
-    use_accept <= '0;
-    use_done   <= '0;
+    if (from_writer) done_release <= '{valid: 1'b1, slot: slot, claim: kind};
+    else check_release <= '{valid: 1'b1, slot: slot, claim: kind};
+    if (kind == KEY_CLAIM_USE) use_model[slot]--;
+    @(negedge clk);
+    done_release  <= '0;
+    check_release <= '0;
   endtask
 
   task automatic lookup_check(part_id_t part, slot_id_t slot, logic owned, logic valid, logic busy,
                               string what);
     @(negedge clk);
-    lookup_req <= '{valid: 1'b1, part: part, slot: slot};
+    lookup_req <= '{valid: 1'b1, part: part, slot: slot, claim: KEY_CLAIM_NONE, length: '0};
     @(negedge clk);
     lookup_req <= '0;
     check({what, " owned"}, 64'(lookup.owned), 64'(owned));
@@ -443,6 +479,285 @@ module tb_keystore;
       end
     end
     check({what, " read back"}, 0, 0);
+  endtask
+
+  // RECORD CLAIMS
+  // Lookup response of a claim as the validator reads it: the status the job completes with.
+  function automatic status_e claim_status(key_claim_e kind);
+    if (!lookup.owned || lookup.busy) return ST_KEY_SLOT;
+    if (lookup.writing) return ST_KEY_STATE;
+    if (kind != KEY_CLAIM_WRITE && !lookup.valid) return ST_KEY_SLOT;
+    return ST_OK;
+  endfunction
+
+  task automatic claim_check(key_claim_e kind, part_id_t part, slot_id_t slot, int length,
+                             status_e expected, string what);
+    logic granted;
+    claim(kind, part, slot, length, granted);
+    check({what, " status"}, 64'(claim_status(kind)), 64'(expected));
+    check({what, " granted"}, 64'(granted), 64'(expected == ST_OK));
+  endtask
+
+  // Users, writers and zeroization claims decide in the lookup cycle.
+  task automatic test_claims();
+    part_id_t part = part_id_t'(1);
+    part_id_t other = part_id_t'(0);
+    slot_id_t first = 9'd120;
+    set_owner(first, 3, 1'b1, part);
+    fill_record(SHARED, part, first, 3, KEY_KIND_P384);
+
+    claim_check(KEY_CLAIM_USE, other, first, 0, ST_KEY_SLOT, "use by another partition");
+    claim_check(KEY_CLAIM_USE, part, first + 1, 0, ST_KEY_SLOT, "use of a slot inside the record");
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "first user");
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "second user");
+    check("two users counted", 64'(dut.use_q[first]), 2);
+    check("record counted", 64'(key_quiet[first]), 0);
+
+    // a write claim marks the record at once, and its users keep running
+    claim_check(KEY_CLAIM_WRITE, other, first, 3, ST_KEY_SLOT, "write by another partition");
+    claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_OK, "write claim");
+    check("writing at once", 64'(key_writing[first]), 1);
+    check("not usable while writing", 64'(key_valid[first]), 0);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use while writing");
+    claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_KEY_STATE, "second write");
+    claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_KEY_STATE, "zeroization while writing");
+    check("users kept", 64'(dut.use_q[first]), 2);
+
+    // both releases of one slot in one cycle count twice
+    @(negedge clk);
+    done_release  <= '{valid: 1'b1, slot: first, claim: KEY_CLAIM_USE};
+    check_release <= '{valid: 1'b1, slot: first, claim: KEY_CLAIM_USE};
+    @(negedge clk);
+    done_release  <= '0;
+    check_release <= '0;
+    use_model[first] -= 2;
+    check("both users ended", 64'(dut.use_q[first]), 0);
+    check("quiet after the last user", 64'(key_quiet[first]), 1);
+
+    // a write turned down by the validator leaves the old record as it was
+    give_back(1'b0, KEY_CLAIM_WRITE, first);
+    check("write given back", 64'(key_writing[first]), 0);
+    check("old record usable again", 64'(key_valid[first]), 1);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "use after the write was turned down");
+    give_back(1'b1, KEY_CLAIM_USE, first);
+
+    // a write that completes without an install leaves no valid record
+    claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_OK, "import claim");
+    give_back(1'b1, KEY_CLAIM_WRITE, first);
+    check("failed import leaves no record", 64'(key_valid[first]), 0);
+    valid_model[first] = 1'b0;
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_SLOT, "use after a failed import");
+
+    // a claim and a release of one slot in the same cycle
+    fill_record(SHARED, part, first, 3, KEY_KIND_P384);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "user before the crossing");
+    @(negedge clk);
+    lookup_req <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_USE, length: '0};
+    done_release <= '{valid: 1'b1, slot: first, claim: KEY_CLAIM_USE};
+    @(negedge clk);
+    lookup_req   <= '0;
+    done_release <= '0;
+    check("claim and release crossing", 64'(dut.use_q[first]), 1);
+    give_back(1'b1, KEY_CLAIM_USE, first);
+    use_model[first] = 0;
+  endtask
+
+  // Valid only after the last write: an import installs as its write claim is given back, and a
+  // generation installs while its context still holds the record.
+  task automatic test_valid_after_last_write();
+    part_id_t part = part_id_t'(PARTS - 1);
+    slot_id_t first = 9'd130;
+    set_owner(first, 4, 1'b1, part);
+
+    // import
+    claim_check(KEY_CLAIM_WRITE, part, first, 4, ST_OK, "import claim on empty slots");
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use of a record being imported");
+    @(negedge clk);
+    install <= '{valid: 1'b1, part: part, slot: first, kind: KEY_KIND_P521, length: 7'd4};
+    done_release <= '{valid: 1'b1, slot: first, claim: KEY_CLAIM_WRITE};
+    @(negedge clk);
+    install <= '0;
+    done_release <= '0;
+    valid_model[first] = 1'b1;
+    kind_model[first] = KEY_KIND_P521;
+    length_model[first] = 7'd4;
+    check("imported record valid", 64'(key_valid[first]), 1);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "use of the imported record");
+
+    // generation over the same record: the context holds it past the job's own claim
+    claim_check(KEY_CLAIM_WRITE, part, first, 4, ST_OK, "generation claim");
+    @(negedge clk);
+    kg_claim <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_WRITE, length: '0};
+    kg_free[part] <= 1'b1;
+    @(negedge clk);
+    kg_claim <= '0;
+    kg_free[part] <= 1'b0;
+    check("context waits for the user", 64'(kg_quiet[part]), 0);
+    give_back(1'b1, KEY_CLAIM_USE, first);
+    check("context sees its record quiet", 64'(kg_quiet[part]), 1);
+    give_back(1'b1, KEY_CLAIM_WRITE, first);
+    check("still writing after the request completed", 64'(key_writing[first]), 1);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use while the context writes");
+    @(negedge clk);
+    install <= '{valid: 1'b1, part: part, slot: first, kind: KEY_KIND_P256, length: 7'd3};
+    @(negedge clk);
+    install <= '0;
+    kind_model[first] = KEY_KIND_P256;
+    length_model[first] = 7'd3;
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use before the context is free");
+    @(negedge clk);
+    kg_free[part] <= 1'b1;
+    @(negedge clk);
+    check("generated record valid", 64'(key_valid[first]), 1);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "use of the generated record");
+    give_back(1'b1, KEY_CLAIM_USE, first);
+  endtask
+
+  // A partition reset ends every claim on the partition's records, and no other.
+  task automatic test_partition_clear();
+    part_id_t part = part_id_t'(1);
+    part_id_t other = part_id_t'(0);
+    slot_id_t first = 9'd140;
+    set_owner(first, 1, 1'b1, part);
+    set_owner(first + 1, 1, 1'b1, other);
+    fill_record(SHARED, part, first, 1, KEY_KIND_X25519);
+    fill_record(SHARED, other, first + 1, 1, KEY_KIND_X25519);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "user of the reset partition");
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "second user of the reset partition");
+    claim_check(KEY_CLAIM_USE, other, first + 1, 0, ST_OK, "user of another partition");
+    @(negedge clk);
+    part_clear[part] <= 1'b1;
+    @(negedge clk);
+    part_clear[part] <= 1'b0;
+    use_model[first] = 0;
+    check("reset partition's count cleared", 64'(key_quiet[first]), 1);
+    check("record kept", 64'(key_valid[first]), 1);
+    check("other partition's count kept", 64'(dut.use_q[first+1]), 1);
+    give_back(1'b1, KEY_CLAIM_USE, first + 1);
+
+    // a write claim cut off by the reset leaves no record
+    claim_check(KEY_CLAIM_WRITE, part, first, 1, ST_OK, "import of the reset partition");
+    @(negedge clk);
+    part_clear[part] <= 1'b1;
+    @(negedge clk);
+    part_clear[part] <= 1'b0;
+    valid_model[first] = 1'b0;
+    check("reset import leaves no record", 64'(key_valid[first] || key_writing[first]), 0);
+  endtask
+
+  // A zeroization claim makes the record unusable at once, and the engine takes it over.
+  task automatic test_zero_claim();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    part_id_t part = part_id_t'(1);
+    slot_id_t first = 9'd150;
+    set_owner(first, 2, 1'b1, part);
+    fill_record(SHARED, part, first, 2, KEY_KIND_P384);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "user before the zeroization");
+    claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_OK, "zeroization claim");
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_SLOT, "use after the zeroization claim");
+    claim_check(KEY_CLAIM_WRITE, part, first, 2, ST_KEY_SLOT, "import after the zeroization claim");
+    fork
+      zeroize(1'b0, part, first, 2, response, cycles);
+      begin
+        repeat (20) @(negedge clk);
+        check("zeroization waits for the user", 64'(job_zero_rsp.done || dut.state_q > ENGINE_WAIT), 0);
+        give_back(1'b1, KEY_CLAIM_USE, first);
+      end
+    join
+    check("claimed zeroization ok", 64'(response.ok), 1);
+    zero_model(first, 2);
+    check("claim taken over by the engine", 64'(dut.zero_pending_q[first]), 0);
+
+    // a claim the validator gives back frees the record
+    fill_record(SHARED, part, first, 2, KEY_KIND_P384);
+    claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_OK, "zeroization claim turned down");
+    give_back(1'b0, KEY_CLAIM_ZERO, first);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_SLOT, "record after a given-back claim");
+    valid_model[first] = 1'b0;
+  endtask
+
+  // No window: a user claimed in any cycle up to the engine's mark is waited for, and the engine
+  // writes within a frame of the last user's end.
+  task automatic test_no_window();
+    part_id_t part = part_id_t'(PARTS - 1);
+    slot_id_t first = 9'd160;
+    for (int offset = 0; offset < 6; offset++) begin
+      key_zero_rsp_t response;
+      int unsigned cycles;
+      int users = 0;
+      int unsigned last_end = 0;
+      int unsigned first_write = 0;
+      set_owner(first, 1, 1'b1, part);
+      fill_record(SHARED, part, first, 1, KEY_KIND_X25519);
+      fork
+        zeroize(1'b1, part, first, 1, response, cycles);
+        begin
+          // a use claim in every cycle around the owner change
+          repeat (offset) @(negedge clk);
+          for (int c = 0; c < 12; c++) begin
+            @(negedge clk);
+            if (c > 0 && lookup.granted) users++;
+            lookup_req <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_USE,
+                            length: '0};
+          end
+          @(negedge clk);
+          lookup_req <= '0;
+          if (lookup.granted) users++;
+          repeat (10) @(negedge clk);
+          if (users > 0) begin
+            check("engine waits for every counted user", 64'(dut.state_q == ENGINE_WAIT), 1);
+            check("users counted", 64'(dut.use_q[first]), 64'(users));
+          end
+          for (int u = 0; u < users; u++) give_back(1'b1, KEY_CLAIM_USE, first);
+          last_end = cycle;
+        end
+        begin
+          @(posedge clk iff (dut.engine_issue && dut.state_q == ENGINE_WRITE));
+          first_write = cycle;
+        end
+      join
+      check("zeroization after the users ok", 64'(response.ok), 1);
+      if (users > 0) begin
+        check("first write within a frame of the last user", 64'(first_write >= last_end
+              && first_write - last_end <= FRAME_LEN + 1), 1);
+      end
+      check("some offsets see users", 64'(offset > 1 || users > 0), 1);
+      use_model[first] = 0;
+      zero_model(first, 1);
+    end
+  endtask
+
+  // After a zeroization, a refused one never shows the earlier record busy.
+  task automatic test_stale_flag();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    int busy_seen = 0;
+    part_id_t part = part_id_t'(1);
+    slot_id_t first = 9'd170;
+    set_owner(first, 1, 1'b1, part);
+    fill_record(SHARED, part, first, 1, KEY_KIND_P256);
+    zeroize(1'b0, part, first, 1, response, cycles);
+    zero_model(first, 1);
+    fill_record(SHARED, part, first, 1, KEY_KIND_P256);
+    fork
+      zeroize(1'b0, part, slot_id_t'(SLOTS - 1), 2, response, cycles);
+      begin
+        repeat (8) begin
+          @(negedge clk);
+          lookup_req <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_NONE, length: '0};
+          @(posedge clk);
+          #1;
+          if (dut.engine_busy[first]) busy_seen++;
+        end
+        @(negedge clk);
+        lookup_req <= '0;
+      end
+    join
+    check("refused zeroization", 64'(response.refused), 1);
+    check("earlier record never busy", 64'(busy_seen), 0);
+    frozen[SLOTS-1] = 1'b0;
+    frozen[first] = 1'b0;
   endtask
 
   // TESTS
@@ -844,6 +1159,12 @@ module tb_keystore;
     test_owner_change();
     test_owner_waiting();
     test_read_back_mismatch();
+    test_claims();
+    test_valid_after_last_write();
+    test_partition_clear();
+    test_zero_claim();
+    test_no_window();
+    test_stale_flag();
     test_random(20000);
     test_reset_in_traffic(777);
     test_random(5000);

@@ -85,8 +85,9 @@ module tb_qmgr
   logic            [NP-1:0][        QUOTA_W-1:0] part_inflight;
   key_lookup_req_t                               key_lookup_req;
   key_lookup_t                                   key_lookup;
-  key_use_t                                      key_accept;
+  key_use_t                                      key_release;
   key_use_t                                      key_done;
+  logic            [CFG.num_key_slots-1:0]       key_quiet;
   key_install_t                                  key_install;
   key_zero_req_t                                 key_zero_req;
   logic                                          key_zero_ready;
@@ -162,8 +163,9 @@ module tb_qmgr
       .part_inflight_o     (part_inflight),
       .key_lookup_o        (key_lookup_req),
       .key_lookup_i        (key_lookup),
-      .key_accept_o        (key_accept),
+      .key_release_o       (key_release),
       .key_done_o          (key_done),
+      .key_quiet_i         (key_quiet),
       .key_install_o       (key_install),
       .key_zero_req_o      (key_zero_req),
       .key_zero_ready_i    (key_zero_ready),
@@ -1078,9 +1080,23 @@ module tb_qmgr
         key_lookup.valid  <= (kind != KEY_KIND_NONE);
         key_lookup.kind   <= kind;
         key_lookup.length <= KEY_LEN_W'(stub_length(kind));
+        // the stub's records are never written or zeroized, so every owned claim is granted
+        unique case (key_lookup_req.claim)
+          KEY_CLAIM_USE, KEY_CLAIM_ZERO: begin
+            key_lookup.granted <= (owner == int'(key_lookup_req.part)) && kind != KEY_KIND_NONE;
+          end
+          KEY_CLAIM_WRITE: key_lookup.granted <= (owner == int'(key_lookup_req.part));
+          default: key_lookup.granted <= 1'b0;
+        endcase
+        if (key_lookup_req.claim == KEY_CLAIM_USE && owner == int'(key_lookup_req.part)
+            && kind != KEY_KIND_NONE) begin
+          key_uses[int'(key_lookup_req.slot)]++;
+        end
       end
-      if (key_accept.valid) key_uses[int'(key_accept.slot)]++;
-      if (key_done.valid) key_uses[int'(key_done.slot)]--;
+      if (key_release.valid && key_release.claim == KEY_CLAIM_USE) begin
+        key_uses[int'(key_release.slot)]--;
+      end
+      if (key_done.valid && key_done.claim == KEY_CLAIM_USE) key_uses[int'(key_done.slot)]--;
 
       key_zero_rsp   <= '0;
       key_zero_ready <= ($urandom % 2) == 0;
@@ -1092,6 +1108,13 @@ module tb_qmgr
         zero_wait--;
         if (zero_wait == 0) key_zero_rsp <= '{done: 1'b1, ok: 1'b1, refused: 1'b0};
       end
+    end
+  end
+
+  always_comb begin
+    key_quiet = '1;
+    foreach (key_uses[slot]) begin
+      if (key_uses[slot] != 0) key_quiet[slot] = 1'b0;
     end
   end
 

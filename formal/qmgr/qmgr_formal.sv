@@ -156,7 +156,7 @@ module qmgr_formal
   logic            [    NumParts-1:0]              part_idle;
   logic            [    NumParts-1:0][QUOTA_W-1:0] part_inflight;
   key_lookup_req_t                                 key_lookup;
-  key_use_t                                        key_accept;
+  key_use_t                                        key_release;
   key_use_t                                        key_done;
   key_install_t                                    key_install;
   key_zero_req_t                                   key_zero_req;
@@ -213,7 +213,8 @@ module qmgr_formal
       .part_inflight_o     (part_inflight),
       .key_lookup_o        (key_lookup),
       .key_lookup_i        (key_lookup_i),
-      .key_accept_o        (key_accept),
+      .key_release_o       (key_release),
+      .key_quiet_i         ('1),
       .key_done_o          (key_done),
       .key_install_o       (key_install),
       .key_zero_req_o      (key_zero_req),

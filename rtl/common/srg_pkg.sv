@@ -444,22 +444,35 @@ package srg_pkg;
     logic refused;  // a slot of the range is not owned by part, nothing after it written
   } key_zero_rsp_t;
 
-  // A job naming the record at a header slot was accepted, or has completed.
+  // What a lookup takes on the record at its header slot, granted or denied in one cycle.
+  typedef enum logic [1:0] {
+    KEY_CLAIM_NONE  = 2'd0,  // ownership only
+    KEY_CLAIM_USE   = 2'd1,  // count the job as a user
+    KEY_CLAIM_WRITE = 2'd2,  // an import or generation will write the record
+    KEY_CLAIM_ZERO  = 2'd3   // a KEY_ZEROIZE job will clear it
+  } key_claim_e;
+
+  // A claim given back, by the header slot of its record.
   typedef struct packed {
-    logic     valid;
-    slot_id_t slot;
+    logic       valid;
+    slot_id_t   slot;
+    key_claim_e claim;
   } key_use_t;
 
   typedef struct packed {
-    logic     valid;
-    part_id_t part;
-    slot_id_t slot;
+    logic                 valid;
+    part_id_t             part;
+    slot_id_t             slot;
+    key_claim_e           claim;
+    logic [KEY_LEN_W-1:0] length;  // slots a write claim covers
   } key_lookup_req_t;
 
   typedef struct packed {
-    logic                 owned;   // slot assigned to the asking partition
-    logic                 valid;   // a complete record starts here
-    logic                 busy;    // zeroization pending or running on the record
+    logic                 owned;    // slot assigned to the asking partition
+    logic                 valid;    // a complete record starts here
+    logic                 busy;     // zeroization pending or running on the record
+    logic                 writing;  // an import or generation holds the record
+    logic                 granted;  // the claim was taken
     key_kind_e            kind;
     logic [KEY_LEN_W-1:0] length;
   } key_lookup_t;

@@ -28,14 +28,15 @@ module srg_qmgr
     output logic        [CFG.num_partitions-1:0][        QUOTA_W-1:0] part_inflight_o,
 
     // KEY STORE
-    output key_lookup_req_t key_lookup_o,
-    input  key_lookup_t     key_lookup_i,
-    output key_use_t        key_accept_o,
-    output key_use_t        key_done_o,
-    output key_install_t    key_install_o,
-    output key_zero_req_t   key_zero_req_o,
-    input  logic            key_zero_ready_i,
-    input  key_zero_rsp_t   key_zero_rsp_i,
+    output key_lookup_req_t                         key_lookup_o,
+    input  key_lookup_t                             key_lookup_i,
+    output key_use_t                                key_release_o,
+    output key_use_t                                key_done_o,
+    input  logic            [CFG.num_key_slots-1:0] key_quiet_i,
+    output key_install_t                            key_install_o,
+    output key_zero_req_t                           key_zero_req_o,
+    input  logic                                    key_zero_ready_i,
+    input  key_zero_rsp_t                           key_zero_rsp_i,
 
     // SCHEDULER
     output logic job_valid_o,
@@ -293,7 +294,7 @@ module srg_qmgr
       .check_fetch_status_i(fetch_status_q[check_part]),
       .key_lookup_o        (key_lookup_o),
       .key_lookup_i        (key_lookup_i),
-      .key_accept_o        (key_accept_o),
+      .key_release_o       (key_release_o),
       .done_o              (check_done),
       .rec_o               (rec),
       .zero_valid_o        (zero_push_valid),
@@ -302,6 +303,38 @@ module srg_qmgr
       .busy_o              (validate_busy),
       .busy_part_o         (validate_part)
   );
+
+  // RECORD WRITERS
+  // An import or a generation stays out of staging until no job uses its record. It holds
+  // nothing that the earlier users need, so they drain first. The lowest waiting job of each
+  // partition is the one tested.
+  job_vec_t                                writer_wait_q;
+  slot_id_t  [NumParts-1:0][JOB_SLOTS-1:0] writer_slot_q;
+  job_idx_t  [NumParts-1:0]                writer_pick;
+  part_vec_t                               writer_go;
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_writer
+    assign writer_pick[p] = first_job(writer_wait_q[p]);
+    assign writer_go[p] = writer_wait_q[p][writer_pick[p]]
+        && key_quiet_i[writer_slot_q[p][writer_pick[p]]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writer_wait_q <= '0;
+      writer_slot_q <= '0;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        if (writer_go[p]) writer_wait_q[p][writer_pick[p]] <= 1'b0;
+        if (check_done.valid && check_done.part == part_id_t'(p) && check_done.next == JOB_STAGE
+            && rec.key_write) begin
+          writer_wait_q[p][check_done.job] <= 1'b1;
+          writer_slot_q[p][check_done.job] <= rec.key_slot;
+        end
+        if (part_reset_i[p]) writer_wait_q[p] <= '0;
+      end
+    end
+  end
 
   // STAGING
   always_comb begin
@@ -327,7 +360,7 @@ module srg_qmgr
       .rec_part_i   (check_done.part),
       .rec_job_i    (check_done.job),
       .rec_i        (rec),
-      .pending_i    (in_stage),
+      .pending_i    (in_stage & ~writer_wait_q),
       .free_i       (stage_free),
       .alloc_o      (stage_alloc),
       .finished_o   (stage_finished),

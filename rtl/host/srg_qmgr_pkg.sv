@@ -60,6 +60,7 @@ package srg_qmgr_pkg;
     size_bits_t               exp_bits;
     slot_id_t                 key_slot;
     logic                     key_use;        // the job counts as a user of its key record
+    logic                     key_write;      // the job holds its record for writing
     cost_t                    cost;
     logic [ENTROPY_CNT_W-1:0] entropy_words;
     tag_t                     tag;

@@ -28,7 +28,7 @@ module srg_qmgr_validate
     // KEY STORE
     output key_lookup_req_t key_lookup_o,
     input  key_lookup_t     key_lookup_i,
-    output key_use_t        key_accept_o,
+    output key_use_t        key_release_o,
 
     // RESULT
     output job_move_t                 done_o,
@@ -70,6 +70,7 @@ module srg_qmgr_validate
   slot_id_t                    lookup_slot_q;
   status_e                     header_status_q;
   logic                        range_refused_q;
+  logic                        claimed_q;  // the header lookup took a claim on the record
   words_t                      src0_words_q;
   words_t                      src1_words_q;
   words_t                      src2_words_q;
@@ -119,6 +120,7 @@ module srg_qmgr_validate
   logic op_ecc_keyed;  // names a record of its curve
   logic op_key_user;  // counts as a user of its record while it runs
   logic op_record_write;  // writes the record that starts at key_slot
+  key_claim_e claim;
   logic op_keyed;
   logic is_public;
 
@@ -142,6 +144,10 @@ module srg_qmgr_validate
     op_key_user = op_crt || op_ecc_keyed;
     op_record_write = op_import || op_ecc_import || op_keygen;
     op_keyed = op_key_user || op_record_write || op_zeroize;
+    if (op_key_user) claim = KEY_CLAIM_USE;
+    else if (op_record_write) claim = KEY_CLAIM_WRITE;
+    else if (op_zeroize) claim = KEY_CLAIM_ZERO;
+    else claim = KEY_CLAIM_NONE;
     is_public = desc.flags[FLAG_PUBLIC] && (op_modexp || op_mr);
   end
 
@@ -326,11 +332,13 @@ module srg_qmgr_validate
 
   // KEY RECORD CHECK
   // An RSA record of n bits takes 1 + 11 H + 2 F slots, H = ceil(n/1024), F = ceil(n/512).
+  // The key store grants the claim exactly when the record passes the state checks below, and a
+  // grant that a later check turns down is given back when the job leaves.
   logic    [KEY_LEN_W-1:0] rsa_half_slots;
   logic    [KEY_LEN_W-1:0] rsa_full_slots;
   logic    [KEY_LEN_W-1:0] rsa_length;
-  logic                    key_usable;
   logic                    curve_record;  // a record of the job's curve
+  status_e                 state_status;
   status_e                 key_status;
 
   always_comb begin
@@ -338,21 +346,18 @@ module srg_qmgr_validate
     rsa_full_slots = KEY_LEN_W'((17'(desc.size_bits) + 17'd511) >> 9);
     rsa_length = KEY_LEN_W'(1) + (rsa_half_slots << 3) + (rsa_half_slots << 1) + rsa_half_slots
         + (rsa_full_slots << 1);
-    key_usable = key_lookup_i.owned && !key_lookup_i.busy;
     curve_record = (key_lookup_i.kind == curve_key_kind(desc.curve));
-    key_status = ST_OK;
-    if (op_crt) begin
-      if (!key_usable || !key_lookup_i.valid || key_lookup_i.kind != KEY_KIND_RSA) begin
-        key_status = ST_KEY_SLOT;
-      end else if (key_lookup_i.length != rsa_length) begin
-        key_status = ST_BAD_SIZE;
-      end
-    end else if (op_ecc_keyed) begin
-      if (!key_usable || !key_lookup_i.valid || !curve_record) key_status = ST_KEY_SLOT;
-    end else if (op_zeroize) begin
-      if (!key_usable || !key_lookup_i.valid) key_status = ST_KEY_SLOT;
-    end else if (!key_usable) begin
-      key_status = ST_KEY_SLOT;
+
+    if (!key_lookup_i.owned || key_lookup_i.busy) state_status = ST_KEY_SLOT;
+    else if (key_lookup_i.writing) state_status = ST_KEY_STATE;
+    else if (!op_record_write && !key_lookup_i.valid) state_status = ST_KEY_SLOT;
+    else state_status = ST_OK;
+
+    key_status = state_status;
+    if (state_status == ST_OK) begin
+      if (op_crt && key_lookup_i.kind != KEY_KIND_RSA) key_status = ST_KEY_SLOT;
+      else if (op_crt && key_lookup_i.length != rsa_length) key_status = ST_BAD_SIZE;
+      else if (op_ecc_keyed && !curve_record) key_status = ST_KEY_SLOT;
     end
   end
 
@@ -424,6 +429,7 @@ module srg_qmgr_validate
       lookup_slot_q <= '0;
       header_status_q <= ST_OK;
       range_refused_q <= 1'b0;
+      claimed_q <= 1'b0;
       src0_words_q <= '0;
       src1_words_q <= '0;
       src2_words_q <= '0;
@@ -455,6 +461,7 @@ module srg_qmgr_validate
               key_length_q <= '0;
               lookup_offset_q <= '0;
               range_refused_q <= 1'b0;
+              claimed_q <= 1'b0;
               state_q <= V_READ;
             end
           end
@@ -480,6 +487,7 @@ module srg_qmgr_validate
             if (lookup_offset_q == '0) begin
               header_status_q <= key_status;
               key_length_q <= key_lookup_i.length;
+              claimed_q <= key_lookup_i.granted;
             end
             range_refused_q <= range_refused;
             if (lookup_last) begin
@@ -510,9 +518,21 @@ module srg_qmgr_validate
   assign key_lookup_o = '{
           valid: (state_q == V_LOOKUP) && !abort,
           part: part_q,
-          slot: lookup_slot_q
+          slot: lookup_slot_q,
+          claim: (lookup_offset_q == '0) ? claim : KEY_CLAIM_NONE,
+          length: record_length
       };
-  assign key_accept_o = '{valid: finish && status_q == ST_OK && op_key_user, slot: desc.key_slot};
+
+  // A claim goes back when the job is turned down after its lookup or its partition is reset.
+  logic claim_held;
+
+  assign claim_held = claimed_q
+      || (state_q == V_LOOKUP_RSP && lookup_offset_q == '0 && key_lookup_i.granted);
+  assign key_release_o = '{
+          valid: claim_held && ((finish && status_q != ST_OK) || abort),
+          slot: desc.key_slot,
+          claim: claim
+      };
   assign zero_valid_o = (state_q == V_DONE) && !abort && status_q == ST_OK && op_zeroize;
   assign zero_length_o = key_length_q;
   assign busy_o = (state_q != V_IDLE);
@@ -533,6 +553,7 @@ module srg_qmgr_validate
     rec_o.exp_bits = desc.exp_bits;
     rec_o.key_slot = desc.key_slot;
     rec_o.key_use = op_key_user && status_q == ST_OK;
+    rec_o.key_write = op_record_write && status_q == ST_OK;
     rec_o.cost = cost_q;
     rec_o.entropy_words = entropy_words_q;
     rec_o.src0 = desc.src0;
@@ -558,6 +579,15 @@ module srg_qmgr_validate
   a_check_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_i && check_ready_o |=> state_q == V_READ);
+
+  a_grant_matches_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == V_LOOKUP_RSP && lookup_offset_q == '0 && claim != KEY_CLAIM_NONE |->
+      key_lookup_i.granted == (state_status == ST_OK));
+
+  a_claim_kept_on_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    finish && status_q == ST_OK && claim != KEY_CLAIM_NONE |-> claimed_q);
 `endif
 
 endmodule

@@ -90,6 +90,7 @@ module srg_qmgr_writer
     axi_addr_t dst1;        // s of a signature, as long as r and after it in the slot
     logic      has_dst1;
     logic      key_use;
+    logic      key_write;
     slot_id_t  key_slot;
     size_bits_t size_bits;
   } info_t;
@@ -178,6 +179,7 @@ module srg_qmgr_writer
           dst1: rec_i.dst1,
           has_dst1: rec_i.dst1_words != '0,
           key_use: rec_i.key_use,
+          key_write: rec_i.key_write,
           key_slot: rec_i.key_slot,
           size_bits: rec_i.size_bits
       };
@@ -500,9 +502,12 @@ module srg_qmgr_writer
     };
   end
 
+  // Jobs of a reset partition give nothing back here, the key store clears their claims.
   assign key_done_o = '{
-          valid: retire && head_kind != RETIRE_DROP && head_entry.info.key_use,
-          slot: head_entry.info.key_slot
+          valid: retire && head_kind != RETIRE_DROP
+              && (head_entry.info.key_use || head_entry.info.key_write),
+          slot: head_entry.info.key_slot,
+          claim: head_entry.info.key_write ? KEY_CLAIM_WRITE : KEY_CLAIM_USE
       };
   // A successful import makes its record valid once its completion has left. An ECC job's size
   // names its curve.

@@ -33,6 +33,9 @@ module srg_keygen
     output key_install_t install_o,
     input  logic         install_ready_i,
 
+    // no job uses the context's record any more
+    input logic [CFG.num_partitions-1:0] record_quiet_i,
+
     // entropy
     input  logic       entropy_valid_i,
     output logic       entropy_ready_o,
@@ -137,10 +140,12 @@ module srg_keygen
   logic                       exec_done;
   kg_outcome_e                exec_outcome;
 
+  // The first write of a record waits until the jobs that used its old key have ended.
   for (genvar part = 0; part < NumParts; part++) begin : g_exec_want
     assign exec_want[part] = context_q[part].active && exec_step(
         context_q[part].step
-    ) && !context_q[part].out && !(context_q[part].reset && context_q[part].step != STEP_ZERO);
+    ) && !context_q[part].out && !(context_q[part].reset && context_q[part].step != STEP_ZERO) &&
+        !(context_q[part].step == STEP_CLEAR && !record_quiet_i[part]);
   end
 
   assign exec_start = !exec_busy && exec_want != '0;

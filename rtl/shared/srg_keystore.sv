@@ -1,4 +1,4 @@
-// Key store with its slot RAM on the five-cycle frame, ownership checks, zeroization and use counts.
+// Key store with its slot RAM on the five-cycle frame, record claims, use counts and zeroization.
 module srg_keystore
   import srg_pkg::*;
 #(
@@ -28,15 +28,26 @@ module srg_keystore
     // ownership from the management table
     input  key_owner_t [CFG.num_key_slots-1:0] owner_i,
     output logic       [CFG.num_key_slots-1:0] key_valid_o,
+    output logic       [CFG.num_key_slots-1:0] key_writing_o,
+    output logic       [CFG.num_key_slots-1:0] key_quiet_o,    // no user counted
 
-    // record life
-    input key_install_t install_i,
-    input key_use_t     use_accept_i,
-    input key_use_t     use_done_i,
-
-    // validator lookup
+    // validator lookup and claim
     input  key_lookup_req_t lookup_i,
     output key_lookup_t     lookup_o,
+
+    // claims given back
+    input key_use_t check_release_i,  // by the validator
+    input key_use_t done_release_i,  // by the completion writer
+    input key_install_t install_i,
+    input logic [CFG.num_partitions-1:0] part_clear_i,  // partition reset has drained
+
+    // key-generation contexts
+    // verilator lint_off UNUSEDSIGNAL
+    // A context's claim is always a write, and its record's length came with the job's claim.
+    input  key_lookup_req_t                          kg_claim_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic            [CFG.num_partitions-1:0] kg_free_i,
+    output logic            [CFG.num_partitions-1:0] kg_quiet_o,
 
     // zeroization, from KEY_ZEROIZE jobs and from owner changes
     input  key_zero_req_t job_zero_req_i,
@@ -54,15 +65,12 @@ module srg_keystore
   localparam int unsigned DEPTH = NUM_SLOTS * SLOT_WORDS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned SLOT_COUNT_W = SLOT_ID_W + 1;
-
-  // Jobs validated against a lookup must be reported on use_accept_i within this many cycles
-  // of the lookup response. The zeroization waits at least as long before it trusts a zero count.
-  localparam int unsigned ACCEPT_WINDOW = 16;
+  localparam int unsigned NUM_PARTS = CFG.num_partitions;
+  localparam int unsigned PART_W = clog2_min1(NUM_PARTS);
 
   typedef logic [ADDR_W-1:0] ram_addr_t;
   typedef logic [KEY_USE_W-1:0] use_count_t;
   typedef logic [KEY_LEN_W-1:0] length_t;
-  typedef logic [$clog2(ACCEPT_WINDOW+1)-1:0] settle_t;
 
   typedef enum logic [2:0] {
     ZERO_IDLE,
@@ -103,6 +111,14 @@ module srg_keystore
   key_kind_e   [  NUM_SLOTS-1:0] kind_q;
   length_t     [  NUM_SLOTS-1:0] length_q;
   use_count_t  [  NUM_SLOTS-1:0] use_q;
+  logic        [  NUM_SLOTS-1:0] hold_q;  // a validated import or generation holds the record
+  logic        [  NUM_SLOTS-1:0] zero_pending_q;  // a KEY_ZEROIZE job has claimed the record
+
+  // KEY-GENERATION CONTEXTS
+  logic        [  NUM_PARTS-1:0] kg_hold_q;
+  slot_id_t    [  NUM_PARTS-1:0] kg_slot_q;
+  logic        [  NUM_SLOTS-1:0] writing;
+  logic        [  NUM_SLOTS-1:0] engine_busy;
 
   // ZEROIZATION ENGINE STATE
   zero_state_e                   state_q;
@@ -112,7 +128,6 @@ module srg_keystore
   length_t                       zero_length_q;
   slot_id_t                      record_q;  // header slot whose use count gates the writes
   logic                          has_record_q;
-  settle_t                       settle_q;
   length_t                       offset_q;
   logic        [SLOT_WORD_W-1:0] word_q;
   logic                          refused_q;
@@ -123,7 +138,7 @@ module srg_keystore
   logic                          engine_issue;
   logic                          engine_last;
 
-  assign record_free = !has_record_q || use_q[record_q] == '0;
+  assign record_free = !has_record_q || (use_q[record_q] == '0 && !writing[record_q]);
   assign engine_active = (state_q == ZERO_WRITE) || (state_q == ZERO_READ);
   assign engine_issue = engine_active && (phase_i == FRAME_SHARED_PHASE) && !refused_q;
   assign engine_last = (word_q == SLOT_WORD_W'(SLOT_WORDS - 1)) && (offset_q == zero_length_q - 1);
@@ -258,8 +273,8 @@ module srg_keystore
   assign alarm_o = alarm_q;
 
   // COVERING RECORD
-  // An owner change names any slot. The record that holds it starts at the nearest valid header
-  // at or below the slot. The search takes two cycles (target, then header), so the engine spends
+  // An owner change names any slot. The record that holds it starts at the nearest valid or
+  // writing header at or below the slot. The search takes two cycles (target, then header), so the engine spends
   // ZERO_SEEK on it. While the engine is busy elsewhere the search follows an owner change that
   // still waits, so its record reads busy two cycles after the request.
   logic     engine_searching;
@@ -280,7 +295,7 @@ module srg_keystore
     cover_found  = 1'b0;
     cover_header = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (valid_q[s] && slot_id_t'(s) <= cover_target_q) begin
+      if ((valid_q[s] || writing[s]) && slot_id_t'(s) <= cover_target_q) begin
         cover_found  = 1'b1;
         cover_header = slot_id_t'(s);
       end
@@ -332,7 +347,6 @@ module srg_keystore
       zero_length_q <= '0;
       record_q <= '0;
       has_record_q <= 1'b0;
-      settle_q <= '0;
       offset_q <= '0;
       word_q <= '0;
       refused_q <= 1'b0;
@@ -349,6 +363,7 @@ module srg_keystore
             word_q <= '0;
             refused_q <= 1'b0;
             mismatch_q <= 1'b0;
+            has_record_q <= 1'b0;
             state_q <= ZERO_SEEK;
           end
         end
@@ -358,7 +373,6 @@ module srg_keystore
         end
 
         ZERO_FIND: begin
-          settle_q <= '0;
           if (range_bad) begin
             refused_q <= 1'b1;
             state_q   <= ZERO_DONE;
@@ -374,9 +388,7 @@ module srg_keystore
         end
 
         ZERO_WAIT: begin
-          if (settle_q != settle_t'(ACCEPT_WINDOW)) begin
-            settle_q <= settle_q + 1'b1;
-          end else if (record_free) begin
+          if (record_free) begin
             state_q <= ZERO_WRITE;
           end
         end
@@ -434,25 +446,113 @@ module srg_keystore
     end
   end
 
+  // RECORD STATE
+  always_comb begin
+    writing = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      writing[s] = hold_q[s];
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        writing[s] |= kg_hold_q[p] && kg_slot_q[p] == slot_id_t'(s);
+      end
+      engine_busy[s] = zero_pending_q[s]
+          || (state_q != ZERO_IDLE && has_record_q && record_q == slot_id_t'(s))
+          || (owner_waiting && cover_header_q == slot_id_t'(s));
+    end
+  end
+
+  // CLAIM
+  // The test of the record and the count it takes happen in the lookup cycle, so a writer that
+  // claims in the same or a later cycle always sees the user in its count.
+  logic lookup_owned;
+  logic lookup_free;
+  logic granted;
+
+  assign lookup_owned = owner_i[lookup_i.slot].assigned &&
+      (owner_i[lookup_i.slot].owner == lookup_i.part);
+  assign lookup_free = lookup_owned && !writing[lookup_i.slot] && !engine_busy[lookup_i.slot];
+
+  always_comb begin
+    unique case (lookup_i.claim)
+      KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && valid_q[lookup_i.slot];
+      KEY_CLAIM_WRITE: granted = lookup_free;
+      default: granted = 1'b0;
+    endcase
+    granted = granted && lookup_i.valid;
+  end
+
   // RECORD TABLE UPDATE
   logic install_ok;
+  logic zero_taken;
 
   assign install_ok = install_i.valid && owner_i[install_i.slot].assigned &&
       (owner_i[install_i.slot].owner == install_i.part) &&
       !(state_q != ZERO_IDLE && has_record_q && record_q == install_i.slot);
+  assign zero_taken = (state_q == ZERO_FIND) && !from_owner_q;
+
+  function automatic logic released(key_use_t given, slot_id_t slot, key_claim_e claim);
+    return given.valid && given.claim == claim && given.slot == slot;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      use_q   <= '0;
+      use_q <= '0;
+      hold_q <= '0;
+      zero_pending_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        use_q[s] <= use_q[s]
-            + use_count_t'(use_accept_i.valid && use_accept_i.slot == slot_id_t'(s))
-            - use_count_t'(use_done_i.valid && use_done_i.slot == slot_id_t'(s));
+        slot_id_t   slot;
+        logic       here;
+        logic       cleared;
+        use_count_t use_ends;
+        logic       write_done;
+        logic       write_ends;
+        logic       zero_ends;
+
+        slot = slot_id_t'(s);
+        here = granted && lookup_i.slot == slot;
+        cleared = part_clear_i[PART_W'(owner_i[s].owner)] && owner_i[s].assigned;
+        use_ends = use_count_t'(released(check_release_i, slot, KEY_CLAIM_USE)) +
+            use_count_t'(released(done_release_i, slot, KEY_CLAIM_USE));
+        write_done = released(done_release_i, slot, KEY_CLAIM_WRITE);
+        write_ends = write_done || released(check_release_i, slot, KEY_CLAIM_WRITE);
+        zero_ends = released(check_release_i, slot, KEY_CLAIM_ZERO) ||
+            (zero_taken && zero_first_q == slot);
+
+        use_q[s] <= use_q[s] + use_count_t'(here && lookup_i.claim == KEY_CLAIM_USE) - use_ends;
+        if (here && lookup_i.claim == KEY_CLAIM_WRITE) begin
+          hold_q[s] <= 1'b1;
+        end else if (write_ends) begin
+          hold_q[s] <= 1'b0;
+        end
+        if (here && lookup_i.claim == KEY_CLAIM_ZERO) begin
+          zero_pending_q[s] <= 1'b1;
+        end else if (zero_ends) begin
+          zero_pending_q[s] <= 1'b0;
+        end
+
+        // A write that ends without an install may have left part of a record behind.
+        if (write_done) begin
+          valid_q[s] <= 1'b0;
+        end
+
+        // A reset partition has no jobs left, so the claims of its records are void.
+        if (cleared) begin
+          use_q[s] <= '0;
+          hold_q[s] <= '0;
+          zero_pending_q[s] <= 1'b0;
+          if (hold_q[s]) valid_q[s] <= 1'b0;
+        end
       end
+
       if (install_ok) begin
         valid_q[install_i.slot] <= 1'b1;
+      end
+      if (granted && lookup_i.claim == KEY_CLAIM_ZERO) begin
+        valid_q[lookup_i.slot] <= 1'b0;
+      end
+      if (kg_claim_i.valid) begin
+        valid_q[kg_claim_i.slot] <= 1'b0;
       end
       if (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad)) begin
         valid_q[from_owner_q?cover_header_q : zero_first_q] <= 1'b0;
@@ -467,10 +567,41 @@ module srg_keystore
     if (install_ok) begin
       kind_q[install_i.slot]   <= install_i.kind;
       length_q[install_i.slot] <= install_i.length;
+    end else if (granted && lookup_i.claim == KEY_CLAIM_WRITE) begin
+      length_q[lookup_i.slot] <= lookup_i.length;
     end
   end
 
-  assign key_valid_o = valid_q;
+  // A record being written is not usable even while its old header is still valid.
+  assign key_valid_o   = valid_q & ~writing;
+  assign key_writing_o = writing;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_quiet
+    assign key_quiet_o[s] = use_q[s] == '0;
+  end
+
+  // KEY-GENERATION HOLDS
+  // A context holds its record from the cycle it takes the request until it is free again,
+  // across the completion of the request and the zeroization that may follow it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kg_hold_q <= '0;
+      kg_slot_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (kg_claim_i.valid && kg_claim_i.part == part_id_t'(p)) begin
+          kg_hold_q[p] <= 1'b1;
+          kg_slot_q[p] <= kg_claim_i.slot;
+        end else if (kg_free_i[p]) begin
+          kg_hold_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_kg_quiet
+    assign kg_quiet_o[p] = use_q[kg_slot_q[p]] == '0;
+  end
 
   // LOOKUP
   key_lookup_t lookup_q;
@@ -479,12 +610,11 @@ module srg_keystore
     if (!rst_ni) begin
       lookup_q <= '0;
     end else if (lookup_i.valid) begin
-      lookup_q.owned <= owner_i[lookup_i.slot].assigned &&
-          (owner_i[lookup_i.slot].owner == lookup_i.part);
+      lookup_q.owned <= lookup_owned;
       lookup_q.valid <= valid_q[lookup_i.slot];
-      lookup_q.busy <= engine_searching ||
-          (state_q != ZERO_IDLE && has_record_q && record_q == lookup_i.slot) ||
-          (owner_waiting && cover_header_q == lookup_i.slot);
+      lookup_q.busy <= engine_busy[lookup_i.slot];
+      lookup_q.writing <= writing[lookup_i.slot];
+      lookup_q.granted <= granted;
       lookup_q.kind <= valid_q[lookup_i.slot] ? kind_q[lookup_i.slot] : KEY_KIND_NONE;
       lookup_q.length <= valid_q[lookup_i.slot] ? length_q[lookup_i.slot] : '0;
     end
@@ -519,12 +649,33 @@ module srg_keystore
   ));
   a_use_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    use_accept_i.valid && !(use_done_i.valid && use_done_i.slot == use_accept_i.slot)
-      |-> use_q[use_accept_i.slot] != '1);
-  a_use_no_underflow :
+    granted && lookup_i.claim == KEY_CLAIM_USE |-> use_q[lookup_i.slot] != '1);
+  a_hold_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    use_done_i.valid && !(use_accept_i.valid && use_done_i.slot == use_accept_i.slot)
-      |-> use_q[use_done_i.slot] != '0);
+    kg_claim_i.valid |-> hold_q[kg_claim_i.slot] && !kg_hold_q[PART_W'(kg_claim_i.part)]);
+  for (genvar r = 0; r < 2; r++) begin : g_check_release
+    key_use_t given;
+    key_use_t other;
+    logic     same_use;
+
+    assign given = (r == 0) ? check_release_i : done_release_i;
+    assign other = (r == 0) ? done_release_i : check_release_i;
+    assign same_use = other.valid && other.claim == KEY_CLAIM_USE && other.slot == given.slot;
+
+    a_release_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      given.valid && !part_clear_i[PART_W'(owner_i[given.slot].owner)] |->
+        (given.claim == KEY_CLAIM_USE && use_q[given.slot] > use_count_t'(same_use))
+        || (given.claim == KEY_CLAIM_WRITE && hold_q[given.slot])
+        || (given.claim == KEY_CLAIM_ZERO && zero_pending_q[given.slot]));
+  end
+  a_no_grant_writing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    granted |-> !writing[lookup_i.slot] && !engine_busy[lookup_i.slot]);
+  a_engine_waits_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == ZERO_WRITE || state_q == ZERO_READ) && has_record_q |->
+      use_q[record_q] == '0 && !writing[record_q]);
   a_job_zero_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_zero_req_i.valid && !job_zero_ready_o |=> job_zero_req_i.valid &&

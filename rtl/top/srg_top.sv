@@ -89,6 +89,7 @@ module srg_top
 
   localparam int unsigned NumCores = CFG.num_cores;
   localparam int unsigned NumParts = CFG.num_partitions;
+  localparam int unsigned PartW = clog2_min1(NumParts);
 
   // FRAME
   frame_phase_t frame_phase;
@@ -146,8 +147,14 @@ module srg_top
   key_zero_rsp_t                           job_zero_rsp;
   key_lookup_req_t                         key_lookup_req;
   key_lookup_t                             key_lookup;
-  key_use_t                                key_accept;
+  key_use_t                                key_release;
   key_use_t                                key_done;
+  logic            [CFG.num_key_slots-1:0] key_writing;
+  logic            [CFG.num_key_slots-1:0] key_quiet;
+  key_lookup_req_t                         kg_claim;
+  logic            [NumParts-1:0]          kg_quiet;
+  logic            [NumParts-1:0]          part_reset_q;
+  logic            [NumParts-1:0]          part_clear;
   key_install_t                            key_install;
   key_install_t                            import_install;
   key_install_t                            keygen_install;
@@ -331,8 +338,9 @@ module srg_top
       .part_inflight_o     (inflight),
       .key_lookup_o        (key_lookup_req),
       .key_lookup_i        (key_lookup),
-      .key_accept_o        (key_accept),
+      .key_release_o       (key_release),
       .key_done_o          (key_done),
+      .key_quiet_i         (key_quiet),
       .key_install_o       (import_install),
       .key_zero_req_o      (job_zero_req),
       .key_zero_ready_i    (job_zero_ready),
@@ -391,6 +399,26 @@ module srg_top
   );
 
   // KEY STORE
+  // A context holds its record from the cycle it takes a request. The claims of a reset
+  // partition are cleared as its reset ends, when none of its jobs is left.
+  assign kg_claim = '{
+          valid: kg_req_valid && kg_free[PartW'(kg_request.job.part)],
+          part: kg_request.job.part,
+          slot: kg_request.job.key_slot,
+          claim: KEY_CLAIM_WRITE,
+          length: '0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_reset_q <= '0;
+    end else begin
+      part_reset_q <= part_reset;
+    end
+  end
+
+  assign part_clear = part_reset_q & ~part_reset;
+
   srg_keystore #(
       .CFG(CFG)
   ) u_keystore (
@@ -404,11 +432,17 @@ module srg_top
       .shared_rsp_o      (shared_key_rsp),
       .owner_i           (key_owner),
       .key_valid_o       (key_valid),
-      .install_i         (key_install),
-      .use_accept_i      (key_accept),
-      .use_done_i        (key_done),
+      .key_writing_o     (key_writing),
+      .key_quiet_o       (key_quiet),
       .lookup_i          (key_lookup_req),
       .lookup_o          (key_lookup),
+      .check_release_i   (key_release),
+      .done_release_i    (key_done),
+      .install_i         (key_install),
+      .part_clear_i      (part_clear),
+      .kg_claim_i        (kg_claim),
+      .kg_free_i         (kg_free),
+      .kg_quiet_o        (kg_quiet),
       .job_zero_req_i    (job_zero_req),
       .job_zero_ready_o  (job_zero_ready),
       .job_zero_rsp_o    (job_zero_rsp),
@@ -519,6 +553,7 @@ module srg_top
       .key_rsp_i      (shared_key_rsp),
       .install_o      (keygen_install),
       .install_ready_i(keygen_install_ready),
+      .record_quiet_i (kg_quiet),
       .entropy_valid_i(keygen_entropy_valid),
       .entropy_ready_o(keygen_entropy_ready),
       .entropy_word_i (keygen_entropy_word),
@@ -643,6 +678,27 @@ module srg_top
   a_one_dispatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dispatch_valid))
   else $error("two cores dispatched in one cycle");
+
+  // KEY RECORDS AT DISPATCH
+  logic dispatch_user;
+  logic dispatch_import;
+
+  assign dispatch_user = dispatch.job.opcode inside {OP_RSA_CRT_SIGN, OP_ECDSA_SIGN, OP_ECDH,
+                                                      OP_X25519};
+  assign dispatch_import = dispatch.job.opcode inside {OP_RSA_IMPORT, OP_ECC_IMPORT};
+
+  // A user counted before a writer claimed the record still runs on the old key, so only the
+  // count is checked here. The writer's first write waits for the count to reach zero.
+  a_user_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dispatch_valid != '0 && dispatch_user |-> !key_quiet[dispatch.job.key_slot])
+  else $error("job dispatched on key record %0d without being counted", dispatch.job.key_slot);
+
+  a_import_record_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dispatch_valid != '0 && dispatch_import |->
+                     key_writing[dispatch.job.key_slot] && key_quiet[dispatch.job.key_slot])
+  else $error("import dispatched on key record %0d that is in use", dispatch.job.key_slot);
 
   // A partition with nothing queued, dispatched or running has BUSY equal to CHARGED, unless a
   // clear came while one of its jobs ran.
