@@ -326,6 +326,7 @@ module srg_keystore
       cover_holds;
 
   // ZEROIZATION ENGINE
+  logic engine_in_flight;  // an engine access still before its response
   logic accept_owner;
   logic accept_job;
   logic range_bad;
@@ -337,6 +338,8 @@ module srg_keystore
   assign range_bad = ({1'b0, zero_first_q} + SLOT_COUNT_W'(zero_length_q) > SLOT_COUNT_W'(NUM_SLOTS))
       || (zero_length_q == '0);
   assign zero_done = (state_q == ZERO_DONE);
+  assign engine_in_flight = (stage1_q.valid && stage1_q.from_engine) ||
+      (stage2_q.valid && stage2_q.from_engine);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,10 +416,14 @@ module srg_keystore
           end
         end
 
+        // The engine ends once none of its reads is left in the pipeline, so it does not rely
+        // on the frame spacing its reads further apart than the RAM latency.
         ZERO_DRAIN: begin
           if (response_engine_q) begin
-            refused_q <= refused_q || response_q.error;
+            refused_q  <= refused_q || response_q.error;
             mismatch_q <= mismatch_q || (response_q.rdata != '0);
+          end
+          if (!engine_in_flight) begin
             state_q <= ZERO_DONE;
           end
         end
