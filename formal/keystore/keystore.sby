@@ -2,6 +2,7 @@
 own
 data
 zero
+claim
 cover
 
 [options]
@@ -10,8 +11,9 @@ own: depth 6
 data: mode bmc
 data: depth 24
 zero: mode bmc
-zero: depth 105
-zero: timeout 900
+zero: depth 40
+claim: mode prove
+claim: depth 4
 cover: mode cover
 cover: depth 24
 
@@ -22,7 +24,8 @@ smtbmc bitwuzla
 own: read_slang -D SYNTHESIS -D OWN_ONLY srg_pkg.sv ram_sp_formal.sv srg_keystore.sv keystore_formal.sv --top keystore_formal
 data: read_slang -D SYNTHESIS srg_pkg.sv ram_sp_formal.sv srg_keystore.sv keystore_formal.sv --top keystore_formal
 cover: read_slang -D SYNTHESIS srg_pkg.sv ram_sp_formal.sv srg_keystore.sv keystore_formal.sv --top keystore_formal
-zero: read_slang -D SYNTHESIS -D ZERO_ONLY srg_pkg.sv ram_sp_formal.sv srg_keystore.sv keystore_formal.sv --top keystore_formal
+zero: read_slang -D SYNTHESIS -D ZERO_ONLY -D FREE_PHASE srg_pkg.sv ram_sp_formal.sv srg_keystore.sv keystore_formal.sv --top keystore_formal
+claim: read_slang -D SYNTHESIS -D CLAIMS srg_pkg.sv ram_sp_formal.sv srg_keystore.sv keystore_formal.sv --top keystore_formal
 prep -top keystore_formal
 
 [files]

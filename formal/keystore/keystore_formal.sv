@@ -8,9 +8,13 @@ module keystore_formal
     input key_req_t              shared_req_i,
     input key_owner_t      [3:0] owner_i,
     input key_install_t          install_i,
-    input key_use_t              use_accept_i,
-    input key_use_t              use_done_i,
     input key_lookup_req_t       lookup_i,
+    input key_use_t              check_release_i,
+    input key_use_t              done_release_i,
+    input logic            [1:0] part_clear_i,
+    input key_lookup_req_t       kg_claim_i,
+    input logic            [1:0] kg_free_i,
+    input frame_phase_t          free_phase_i,
     input key_zero_req_t         job_zero_req_i,
     input key_zero_req_t         owner_zero_req_i
 );
@@ -26,6 +30,9 @@ module keystore_formal
   localparam int unsigned NumCores = 2;
   localparam int unsigned NumSlots = 4;
   localparam int unsigned Ports = NumCores + 1;  // cores, then the shared port
+  localparam logic [2:0] EngineWrite = 3'd4;  // zeroization engine states
+  localparam logic [2:0] EngineRead = 3'd5;
+  localparam logic [2:0] EngineDone = 3'd7;
 
   typedef logic [1:0] port_t;
 
@@ -43,6 +50,15 @@ module keystore_formal
 
   frame_phase_t phase;
 
+`ifdef FREE_PHASE
+  // The solver picks the phase of every cycle. The real frame is one of its choices, and the
+  // shared phase can come every cycle, so a zeroization ends within the bounded depth.
+  always_comb begin
+    assume (free_phase_i < FRAME_LEN);
+  end
+
+  assign phase = free_phase_i;
+`else
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase <= '0;
@@ -50,12 +66,16 @@ module keystore_formal
       phase <= (phase == frame_phase_t'(FRAME_LEN - 1)) ? '0 : phase + 1'b1;
     end
   end
+`endif
 
   // DEVICE
   key_rsp_t      [NumCores-1:0] core_rsp;
   logic                         shared_gnt;
   key_rsp_t                     shared_rsp;
   logic          [NumSlots-1:0] key_valid;
+  logic          [NumSlots-1:0] key_writing;
+  logic          [NumSlots-1:0] key_quiet;
+  logic          [         1:0] kg_quiet;
   key_lookup_t                  lookup;
   logic                         job_zero_ready;
   key_zero_rsp_t                job_zero_rsp;
@@ -76,11 +96,17 @@ module keystore_formal
       .shared_rsp_o      (shared_rsp),
       .owner_i           (owner_i),
       .key_valid_o       (key_valid),
-      .install_i         (install_i),
-      .use_accept_i      (use_accept_i),
-      .use_done_i        (use_done_i),
+      .key_writing_o     (key_writing),
+      .key_quiet_o       (key_quiet),
       .lookup_i          (lookup_i),
       .lookup_o          (lookup),
+      .check_release_i   (check_release_i),
+      .done_release_i    (done_release_i),
+      .install_i         (install_i),
+      .part_clear_i      (part_clear_i),
+      .kg_claim_i        (kg_claim_i),
+      .kg_free_i         (kg_free_i),
+      .kg_quiet_o        (kg_quiet),
       .job_zero_req_i    (job_zero_req_i),
       .job_zero_ready_o  (job_zero_ready),
       .job_zero_rsp_o    (job_zero_rsp),
@@ -143,9 +169,10 @@ module keystore_formal
     end
     assume (shared_req_i.slot < NumSlots);
     assume (install_i.slot < NumSlots);
-    assume (use_accept_i.slot < NumSlots);
-    assume (use_done_i.slot < NumSlots);
     assume (lookup_i.slot < NumSlots);
+    assume (check_release_i.slot < NumSlots);
+    assume (done_release_i.slot < NumSlots);
+    assume (kg_claim_i.slot < NumSlots);
     assume (job_zero_req_i.first < NumSlots && job_zero_req_i.length == 1);
     assume (owner_zero_req_i.first < NumSlots && owner_zero_req_i.length == 1);
     if (job_zero_wait_q) assume (job_zero_req_i == job_zero_q);
@@ -153,7 +180,9 @@ module keystore_formal
 `ifdef ZERO_ONLY
     // Zeroization alone, so that the bounded run reaches the end of a whole range.
     for (int c = 0; c < NumCores; c++) assume (!core_req_i[c].valid);
-    assume (!shared_req_i.valid && !install_i.valid && !use_accept_i.valid && !use_done_i.valid);
+    assume (!shared_req_i.valid && !install_i.valid && !lookup_i.valid);
+    assume (!check_release_i.valid && !done_release_i.valid && !kg_claim_i.valid);
+    assume (part_clear_i == '0 && kg_free_i == '1);
 `endif
   end
 
@@ -310,8 +339,8 @@ module keystore_formal
         zero_age_q <= '0;
         if (in_range(zero_taken, watch_slot)) known_q <= 1'b0;
       end else if (zero_active_q) begin
-        // The engine waits out its accept window before its first write, so the RAM holds
-        // the old word here.
+        // The engine's first write comes at least four cycles after the request, so the RAM
+        // holds the old word here.
         if (zero_age_q != 2'd3) zero_age_q <= zero_age_q + 1'b1;
         if (zero_age_q == 2'd1) zero_before_q <= ram_value;
         if (owns(watch_slot, zero_q.part)) zero_owned_q <= 1'b1;
@@ -329,12 +358,159 @@ module keystore_formal
     end
   end
 
+  // CLAIMS
+  // Shadow of every record's claims, kept from the harness' own inputs. The validator, the
+  // completion writer and the contexts give back only what they hold, a context claims only a
+  // record that its job holds, and a partition's claims are cleared only after its reset.
+  logic [NumSlots-1:0][KEY_USE_W-1:0] users_q;
+  logic [NumSlots-1:0]                hold_q;
+  logic [NumSlots-1:0]                pending_q;
+  logic [         1:0]                context_q;
+  slot_id_t [1:0]                     context_slot_q;
+  logic                               lookup_granted;
+
+  assign lookup_granted = lookup_i.valid && dut.granted;
+
+  function automatic logic gives(key_use_t given, int slot, key_claim_e claim);
+    return given.valid && given.claim == claim && given.slot == slot_id_t'(slot);
+  endfunction
+
+  function automatic logic clears(int slot);
+    return owner_i[slot].assigned && part_clear_i[owner_i[slot].owner[0]];
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      logic [1:0] ends;
+      ends = 2'(gives(check_release_i, s, KEY_CLAIM_USE)) + 2'(gives(done_release_i, s,
+                                                                      KEY_CLAIM_USE));
+      assume (32'(users_q[s]) >= 32'(ends));
+      if (gives(check_release_i, s, KEY_CLAIM_WRITE) || gives(done_release_i, s, KEY_CLAIM_WRITE))
+        assume (hold_q[s]);
+      if (gives(check_release_i, s, KEY_CLAIM_WRITE) && gives(done_release_i, s, KEY_CLAIM_WRITE))
+        assume (1'b0);
+      if (gives(check_release_i, s, KEY_CLAIM_ZERO)) assume (pending_q[s]);
+      if (gives(done_release_i, s, KEY_CLAIM_ZERO)) assume (1'b0);
+      // a user count stays within one quota
+      if (lookup_i.valid && lookup_i.claim == KEY_CLAIM_USE && lookup_i.slot == slot_id_t'(s))
+        assume (users_q[s] != '1);
+    end
+    if (kg_claim_i.valid) begin
+      assume (hold_q[kg_claim_i.slot[1:0]] && kg_free_i[kg_claim_i.part[0]]);
+      assume (kg_claim_i.part < 2);
+    end
+    assume (lookup_i.part < 2);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      users_q <= '0;
+      hold_q <= '0;
+      pending_q <= '0;
+      context_q <= '0;
+      context_slot_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        logic here;
+        here = lookup_granted && lookup_i.slot == slot_id_t'(s);
+        users_q[s] <= users_q[s] + KEY_USE_W'(here && lookup_i.claim == KEY_CLAIM_USE)
+            - KEY_USE_W'(gives(check_release_i, s, KEY_CLAIM_USE))
+            - KEY_USE_W'(gives(done_release_i, s, KEY_CLAIM_USE));
+        if (here && lookup_i.claim == KEY_CLAIM_WRITE) hold_q[s] <= 1'b1;
+        else if (gives(check_release_i, s, KEY_CLAIM_WRITE)
+                 || gives(done_release_i, s, KEY_CLAIM_WRITE)) hold_q[s] <= 1'b0;
+        if (here && lookup_i.claim == KEY_CLAIM_ZERO) pending_q[s] <= 1'b1;
+        else if (gives(check_release_i, s, KEY_CLAIM_ZERO)
+                 || (dut.zero_taken && dut.zero_first_q == slot_id_t'(s))) pending_q[s] <= 1'b0;
+        if (clears(s)) begin
+          users_q[s] <= '0;
+          hold_q[s] <= 1'b0;
+          pending_q[s] <= 1'b0;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (kg_claim_i.valid && kg_claim_i.part[0] == p[0]) begin
+          context_q[p] <= 1'b1;
+          context_slot_q[p] <= kg_claim_i.slot;
+        end else if (kg_free_i[p]) begin
+          context_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [NumSlots-1:0] writing_model;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      writing_model[s] = hold_q[s] || (context_q[0] && context_slot_q[0] == slot_id_t'(s))
+          || (context_q[1] && context_slot_q[1] == slot_id_t'(s));
+    end
+  end
+
+`ifdef CLAIMS
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    always_comb begin
+      if (rst_ni) begin
+        users_counted : assert (dut.use_q[s] == users_q[s]);
+        writer_held : assert (key_writing[s] == writing_model[s]);
+        zero_marked : assert (dut.zero_pending_q[s] == pending_q[s]);
+        quiet_means_no_user : assert (key_quiet[s] == (users_q[s] == '0));
+        hold_matches : assert (dut.hold_q[s] == hold_q[s]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // a claim is granted only on a record that no writer holds and no zeroization names
+      user_on_usable_record :
+      assert (!(lookup_granted && lookup_i.claim == KEY_CLAIM_USE)
+              || (dut.valid_q[lookup_i.slot[1:0]] && !writing_model[lookup_i.slot[1:0]]
+                  && owns(lookup_i.slot, lookup_i.part)));
+      writer_alone :
+      assert (!(lookup_granted && lookup_i.claim == KEY_CLAIM_WRITE)
+              || (!writing_model[lookup_i.slot[1:0]] && !pending_q[lookup_i.slot[1:0]]
+                  && owns(lookup_i.slot, lookup_i.part)));
+
+      // the engine writes and reads a record only once no job uses it and no writer holds it
+      engine_after_users :
+      assert (!((dut.state_q == EngineWrite || dut.state_q == EngineRead)
+                && dut.has_record_q)
+              || (users_q[dut.record_q[1:0]] == '0 && !writing_model[dut.record_q[1:0]]));
+
+    end
+  end
+
+  // helper invariants for the induction
+  always_comb begin
+    if (rst_ni) begin
+      engine_state_known : assert (dut.state_q <= EngineDone);
+      record_in_store : assert (dut.record_q < NumSlots && dut.zero_first_q < NumSlots);
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_context
+    always_comb begin
+      if (rst_ni) begin
+        // a context's quiet input follows its own record only
+        context_quiet :
+        assert (!context_q[p] || kg_quiet[p] == (users_q[context_slot_q[p][1:0]] == '0));
+        context_matches : assert (dut.kg_hold_q[p] == context_q[p]);
+        context_slot_matches : assert (!context_q[p] || dut.kg_slot_q[p] == context_slot_q[p]);
+        context_slot_in_store : assert (context_slot_q[p] < NumSlots);
+      end
+    end
+  end
+`endif
+
   // RESPONSES
   key_rsp_t [Ports-1:0] response;
 
   assign response = {shared_rsp, core_rsp};
 
   // PROPERTIES
+`ifndef CLAIMS
   for (genvar port = 0; port < Ports; port++) begin : g_port
     logic asked;
 
@@ -375,6 +551,8 @@ module keystore_formal
              && expect3_q != '0);
     end
   end
+`endif
+
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 # Key store proofs at two cores and four slots: the ownership check of every core and shared
-# access by induction, the word model and zeroization to a bounded depth, and covers.
+# access and the record claims by induction, the word model and zeroization to a bounded depth,
+# and covers.
 
 FORMAL_KEYSTORE_BUILD := $(abspath $(BUILD))/formal/keystore
 
@@ -15,4 +16,6 @@ formal-keystore:
 	@mkdir -p $(FORMAL_KEYSTORE_BUILD); rm -f $(FORMAL_KEYSTORE_BUILD)/times.txt
 	@$(call formal_task,formal/keystore,keystore.sby,own,$(FORMAL_KEYSTORE_BUILD))
 	@$(call formal_task,formal/keystore,keystore.sby,data,$(FORMAL_KEYSTORE_BUILD))
+	@$(call formal_task,formal/keystore,keystore.sby,claim,$(FORMAL_KEYSTORE_BUILD))
+	@$(call formal_task,formal/keystore,keystore.sby,zero,$(FORMAL_KEYSTORE_BUILD))
 	@$(call formal_task,formal/keystore,keystore.sby,cover,$(FORMAL_KEYSTORE_BUILD))
