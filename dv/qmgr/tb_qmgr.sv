@@ -559,6 +559,7 @@ module tb_qmgr
   int                 records      [NP];
   int unsigned        tag_seq = 1;
   int                 key_uses     [int];
+  int unsigned        writers_staged = 0;
   bit                 keygen_run   [int unsigned];  // ECC generations handed to a core
 
   task automatic expect_blank(int p, status_e status);
@@ -1111,10 +1112,56 @@ module tb_qmgr
     end
   end
 
+  // RECORD WRITERS
+  // After a write claim the stub keeps the record in use for a while, as earlier users would.
+  // The writer must not be staged before that ends.
+  int unsigned writer_busy[int];  // cycles left, by slot
+  int          writer_slot[int];  // by partition and job, once validated
+  int          claim_slot[int];  // by partition, between the claim and the validation's end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (writer_busy[slot]) begin
+        if (writer_busy[slot] != 0) writer_busy[slot]--;
+      end
+      if (key_lookup_req.valid && key_lookup_req.claim == KEY_CLAIM_WRITE) begin
+        claim_slot[int'(key_lookup_req.part)] = int'(key_lookup_req.slot);
+        writer_busy[int'(key_lookup_req.slot)] = 20 + $urandom_range(200);
+      end
+      if (dut.check_done.valid && claim_slot.exists(int'(dut.check_done.part))) begin
+        if (dut.check_done.next == srg_qmgr_pkg::JOB_STAGE) begin
+          writer_slot[int'(dut.check_done.part)*16+int'(dut.check_done.job)] =
+              claim_slot[int'(dut.check_done.part)];
+        end
+        claim_slot.delete(int'(dut.check_done.part));
+      end
+      for (int p = 0; p < NP; p++) begin
+        if (part_reset[p]) begin
+          for (int j = 0; j < 16; j++) writer_slot.delete(p * 16 + j);
+          claim_slot.delete(p);
+        end
+      end
+      if (dut.stage_alloc.valid) begin
+        int key;
+        key = int'(dut.stage_alloc.part) * 16 + int'(dut.stage_alloc.job);
+        if (writer_slot.exists(key)) begin
+          if (!key_quiet[writer_slot[key]]) begin
+            fail($sformatf("writer staged while key slot %0d is in use", writer_slot[key]));
+          end
+          writers_staged++;
+          writer_slot.delete(key);
+        end
+      end
+    end
+  end
+
   always_comb begin
     key_quiet = '1;
     foreach (key_uses[slot]) begin
       if (key_uses[slot] != 0) key_quiet[slot] = 1'b0;
+    end
+    foreach (writer_busy[slot]) begin
+      if (writer_busy[slot] != 0) key_quiet[slot] = 1'b0;
     end
   end
 
@@ -1531,6 +1578,9 @@ module tb_qmgr
     data_pending.delete();
     write_owner.delete();
     key_uses.delete();
+    writer_busy.delete();
+    writer_slot.delete();
+    claim_slot.delete();
     keygen_run.delete();
     for (int p = 0; p < NP; p++) begin
       ovf_fifo[p].delete();
@@ -1940,6 +1990,7 @@ module tb_qmgr
       if (part_inflight[p] != '0) fail($sformatf("partition %0d still has jobs", p));
     end
     if (max_outstanding_reads < 2) fail("reads never overlapped");
+    if (writers_staged == 0) fail("no import or generation was staged");
     $display("qmgr: %0d jobs run on cores, up to %0d reads outstanding", jobs_run,
              max_outstanding_reads);
     if (errors == 0) $display("qmgr: PASS");
