@@ -185,8 +185,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - serious
      - Jobs using each record are counted from validation to completion; zeroization, import and
        owner change block new jobs and start when the count is zero.
-     - ``test-keystore`` (zeroization waits for the use count); RSA-CRT, ECDSA sign, ECDH and X25519
-       jobs are counted, imports and generations are not (case K2)
+     - ``test-keystore`` (``test_record_life``, ``test_owner_change``, ``test_no_window``);
+       ``formal-keystore`` (``claim``: ``engine_after_users``)
    * - R2-6
      - A tenant imports a key with a composite p, then signs; verify-after-sign fails and raises
        the global alarm, which can stop every partition's dispatch.
@@ -207,10 +207,15 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - A partition queues a signature on a record and then generates or imports a new key into the
        same slots. The signature loads a mix of old and new fields and raises the alarm.
      - serious
-     - Each record gets a state (valid or writing) and a count of every keyed job using it;
-       generation, import and zeroization wait for the count to reach zero.
-     - not yet (the record state is not built; only zeroization and owner changes wait, and imports
-       and generations are not counted)
+     - The validator's header lookup claims the record in the key store in one cycle. Users are
+       counted, imports and generations hold the record for writing and wait for the count to reach
+       zero (an import before staging, a generation before its clear), and zeroization marks it.
+       New jobs on a held record complete with ``KEY_STATE``, on a record being zeroized with
+       ``KEY_SLOT``.
+     - ``test-keystore`` (``test_claims``, ``test_valid_after_last_write``,
+       ``test_partition_clear``, ``test_zero_claim``, ``test_no_window``, ``test_stale_flag``);
+       ``formal-keystore`` (``claim``, k-induction); ``test-qmgr`` (claims given back on every
+       path); the top-level sequences of the case are not yet written
    * - K3
      - Divsteps need an odd modulus, so dp, dq and d cannot be inverted modulo p - 1, and with
        e = 3 half of all primes have no inverse of e modulo p - 1.

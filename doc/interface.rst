@@ -372,7 +372,8 @@ Status codes
      - ``KEY_SLOT``
      - yes
      - key slot beyond the store, a slot of the record not owned by the partition, no valid record
-       of the right type, or the record is being zeroized or reassigned
+       of the right type, or the record is being zeroized or reassigned (`Record state and
+       users`_)
    * - 0x06
      - ``WINDOW``
      - yes
@@ -418,7 +419,7 @@ Status codes
    * - 0x10
      - ``KEY_STATE``
      - no
-     - the key record is being written by a key generation, an import or a zeroization
+     - an import or a key generation holds the key record (`Record state and users`_)
    * - 0x11
      - ``SIG_INVALID``
      - no
@@ -438,7 +439,8 @@ them as follows:
   ``key_slot``. A record of another type, RSA included, gives ``KEY_SLOT``.
 - An import (``RSA_IMPORT`` or ``ECC_IMPORT``) needs every slot of the record it will write inside
   the store and owned by the partition, with no zeroization or owner change running on its first
-  slot. Otherwise it completes with ``KEY_SLOT``.
+  slot. Otherwise it completes with ``KEY_SLOT``. When another import or a generation holds the
+  record, it completes with ``KEY_STATE``.
 - Every buffer the operation reads or writes must be aligned and lie in a window, ``dst1`` of
   ``ECDSA_SIGN`` included.
 
@@ -523,6 +525,64 @@ When management changes the owner of an assigned slot or unassigns it, the slot'
 unusable at once: the valid bit of every record touching the slot is cleared, new jobs naming the
 record complete with ``KEY_SLOT``, and after the jobs already using the record have completed, the
 slot is zeroized and read back. Only then does the new owner take effect and ``BUSY`` clear.
+
+Record state and users
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every record, named by its header slot, has a state and a count of the jobs that use it. The
+state is valid, being written (held by an import or a key generation), being zeroized (by
+``KEY_ZEROIZE`` or an owner change), or empty. The users are ``RSA_CRT_SIGN``, ``ECDSA_SIGN``,
+``ECDH`` and ``X25519``. No other operation reads a key record.
+
+The validator's lookup of the header slot is a claim that the key store grants or denies in one
+cycle, together with the test of the record:
+
+- A user is granted on a valid record that no writer holds and no zeroization names, and is then
+  counted. It stays counted until its completion record is written or sent to the overflow FIFO,
+  whatever its status (``OUT_OF_RANGE``, ``RETRY``, ``VERIFY_FAIL``, ``FAULT``, and a staging
+  ``READ_ERROR`` or ``WINDOW`` included).
+- An import (``RSA_IMPORT``, ``ECC_IMPORT``) or a generation (``RSA_KEYGEN``, ``ECC_KEYGEN``) is
+  granted on a record that no writer holds and no zeroization names, valid or not. From that
+  cycle the record is being written.
+- ``KEY_ZEROIZE`` is granted on a valid record that no writer holds and no zeroization names. From
+  that cycle the record is being zeroized and its valid bit is clear. An owner change marks the
+  record two cycles after the key store takes the request, once it has found the record's
+  header. A user granted in those two cycles is counted and waited for like any other.
+
+A job that is turned down after its claim (a key of another type or size, a slot of the range not
+owned, a window) gives the claim back as it completes. The claims of a partition's jobs end when
+its reset completes, because none of its jobs is left.
+
+A writer waits for the count to reach zero before its first write. An import waits in the queue
+manager before its operands are staged, so it holds no core, no staging space and no validator. A
+generation waits in its partition's context before the clear step. The zeroization engine waits
+for the count to reach zero and for any writer of the record to end. Users counted before the
+claim therefore run to completion on the old key, and no user is counted after it.
+
+A record becomes valid only after its last write: an import when its completion with ``OK`` is
+written, a generation when its context installs the record and is free again. An import that
+completes with any other status, a generation that fails and a writer cut off by a partition
+reset leave no valid record. A writer turned down by the validator leaves the old record as it
+was.
+
+A job naming a record completes, with no alarm, as follows. The checks run in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Record at the job's validation
+     - Status
+   * - a slot of the record not owned by the partition
+     - ``KEY_SLOT``
+   * - being zeroized, or an owner change of one of its slots is waiting
+     - ``KEY_SLOT``
+   * - held by an import or a generation
+     - ``KEY_STATE``
+   * - empty, or not of the job's type (users and ``KEY_ZEROIZE``)
+     - ``KEY_SLOT``
+   * - an RSA record of another size (``RSA_CRT_SIGN``)
+     - ``BAD_SIZE``
 
 RSA key record
 ~~~~~~~~~~~~~~
@@ -626,10 +686,10 @@ Zeroization
 ~~~~~~~~~~~
 
 ``KEY_ZEROIZE`` and an owner change zeroize a record. New jobs naming the record complete with
-``KEY_SLOT`` from the moment the request is accepted. The zeroization starts when every job that
-was already using the record has completed, writes zero to every word of every slot, and reads every
-word back. A nonzero read raises the alarm (cause ``ZEROIZE``) and completes the job with
-``FAULT``.
+``KEY_SLOT`` from the cycle the claim is granted or the owner change is taken (`Record state and
+users`_). The zeroization starts when every job that was already using the record has completed
+and no writer holds it, writes zero to every word of every slot, and reads every word back. A
+nonzero read raises the alarm (cause ``ZEROIZE``) and completes the job with ``FAULT``.
 
 Key generation
 --------------
@@ -650,8 +710,10 @@ header last and leaves the public part in its output slot. The final sub-job car
 request's job id, so its result words become the request's result. Sub-jobs are never accepted
 from a descriptor, and they do not count against the quota.
 
-The record is marked valid only when the final sub-job has ended with ``OK``. Until then jobs
-naming it complete with ``KEY_STATE`` or ``KEY_SLOT`` (`Key store and key records`_).
+The request holds its record from its validation until its context is free again, and jobs
+naming the record complete with ``KEY_STATE`` in that time. The context starts the clear only when
+no job uses the record, and the record is marked valid only when the final sub-job has ended with
+``OK`` (`Record state and users`_).
 
 RSA
 ~~~
@@ -926,6 +988,20 @@ Requests that meet
    * - owner change of a slot while a job uses its record
      - the record is unusable for new jobs at once; the running jobs finish with the old key;
        zeroization starts after they complete
+   * - a signature (or any user) validated before an import, a generation or a ``KEY_ZEROIZE`` of
+       its record, and still queued or running
+     - the signature completes normally with the old key; the import, the generation's clear or
+       the zeroization waits for it
+   * - a signature validated after an import or a generation of its record was validated, until
+       the import completes or the generation's context is free
+     - ``KEY_STATE``, no alarm, nothing written
+   * - a signature validated after a ``KEY_ZEROIZE`` of its record was validated, or after an owner
+       change of one of its slots was taken
+     - ``KEY_SLOT``, no alarm, nothing written
+   * - an import or a generation naming a record that another import or generation holds
+     - ``KEY_STATE``; the first writer is not disturbed
+   * - ``KEY_ZEROIZE`` of a record that an import or a generation holds
+     - ``KEY_STATE``
    * - two owner writes to one slot while the first zeroization runs
      - the last written owner takes effect when zeroization has finished
    * - ``KEY_ZEROIZE`` of a record in use

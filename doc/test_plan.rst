@@ -175,10 +175,19 @@ checks it on every simulated cycle and the checker's cover points count towards 
      - a read by the owner returns the last write that landed, where a write lands only when its
        partition owns the slot (covers: a refused core read, a read of a written word)
    * - ``keystore`` zero
-     - 2 cores, 4 slots, ranges of one slot, core and shared ports idle
-     - bounded, depth 105, time limit 15 minutes
+     - 2 cores, 4 slots, ranges of one slot, core and shared ports and claims idle, the frame
+       phase free
+     - bounded, depth 40
      - a zeroization that reports OK leaves every word of its range zero, a stuck nonzero word
        makes it fail, and a slot that its partition never owned keeps its contents
+   * - ``keystore`` claim
+     - 2 cores, 4 slots, 2 partitions
+     - induction, depth 4
+     - every record's user count, writer hold and zeroization mark equal a shadow kept from the
+       claims and releases, a user is granted only on a valid record that no writer holds, a writer
+       only on a record that no writer holds and no zeroization names, the engine writes and reads
+       a record only while it has no user and no writer, and a context's quiet input follows the
+       count of its own record
 
 The run times below were measured on a shared machine under load, by ``make formal-qmgr`` for the
 queue manager and task by task for the key store.
@@ -207,12 +216,19 @@ queue manager and task by task for the key store.
    * - ``keystore`` cover
      - both covers reached
      - 3 s
+   * - ``keystore`` claim
+     - passed, induction at depth 4
+     - 14 s
    * - ``keystore`` zero
-     - undecided, past step 60 of 105
-     - not finished in 4 minutes
+     - passed, depth 40
+     - 1,134 s
 
 A write that lands in a slot whose partition does not own it, planted in a copy of the key store,
-fails ``read_returns_last_write`` of the ``data`` task in 3 seconds.
+fails ``read_returns_last_write`` of the ``data`` task in 3 seconds. An engine that ignores the use
+count, planted the same way, fails ``engine_after_users`` of the ``claim`` task. Before the drain
+of the zeroization engine waited for every read in the pipeline, the ``zero`` task found a stuck
+word that a zeroization reported as cleared when its reads came closer together than the frame
+spaces them.
 
 The harnesses keep to these rules of the environment:
 
@@ -240,15 +256,18 @@ We note these limits:
   write-order properties for no burst at all. Simulation checks all of them on every burst and
   record of the unit test (``ar_in_window``, ``aw_in_window`` and ``record_after_data`` in the
   checker).
-- The key store's zeroization needs about 100 cycles for one slot (the 16-cycle accept window,
-  then a write pass and a read-back pass on the shared phase). The ``zero`` task therefore keeps
-  the core and shared ports idle. It is not decided yet: the bounded run slows sharply past step
-  60, and a PDR run proved the other twelve outputs but left the three zeroization properties
-  open, so ``make formal-keystore`` fails on it. In simulation the checker sets its copy of a
-  range that reports OK to zero, so every later read of the range checks what the zeroization
-  wrote, and the cover points ``zeroized_word_read``, ``zeroization_refused`` and
-  ``zeroization_mismatch`` count the cases. The word model with traffic on every port is proved
-  to depth 24 only.
+- A zeroization of one slot takes a write pass and a read-back pass of eight words each on the
+  shared phase, about 90 cycles on the real frame. The ``zero`` task lets the solver pick the
+  frame phase of every cycle, of which the real frame is one choice, so the shared phase can come
+  in every cycle and a whole zeroization ends within depth 40. It keeps the core and shared ports
+  and the claims idle. In simulation the checker sets its copy of a range that reports OK to
+  zero, so every later read of the range checks what the zeroization wrote, and the cover points
+  ``zeroized_word_read``, ``zeroization_refused`` and ``zeroization_mismatch`` count the cases.
+  The word model with traffic on every port is proved to depth 24 only.
+- The ``claim`` task assumes what the queue manager and the key generator guarantee: a claim is
+  given back only by the unit that holds it and only once, a context claims only a record that
+  its validated request holds, and a partition's claims are cleared only after its reset. The
+  import's wait before staging is outside the key store and is not part of the proof.
 
 Coverage
 --------
@@ -329,7 +348,9 @@ specification, and the directed test is still to be written.
 - Two partitions request key generation while one runs an RSA-4096 key generation. The second
   request's first sub-job starts when the first core frees plus 200 cycles.
 - A signature queued on slots that a generation, an import or a zeroization then rewrites (review
-  case K2, whose record state is not built).
+  case K2). The key store's claims are tested in its unit test and proved in ``claim``, and the
+  statuses of each order are in the specification (``doc/interface.rst``, "Record state and
+  users"), but the top-level sequences are not written yet.
 - An ECC output point off its curve (``FAULT`` and the point alarm), which needs a fault in the
   core.
 - A verify failure with ``HALT_ON_ALARM`` set must stop only its partition. A verify failure needs
