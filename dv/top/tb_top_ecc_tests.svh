@@ -506,10 +506,17 @@
     ecc_point_t peer;
     ecc_setup(2, 8);
 
-    // scalars outside [1, n - 1], then good keys of every curve
+    // Scalars outside [1, n - 1], then good keys of every curve. An import holds its record until
+    // it completes, so the imports into slot 0 go one at a time.
     void'(ecc_import(0, CURVE_P256, 0, '0));
+    doorbell(0);
+    ecc_wait(20_000_000, "zero scalar");
     void'(ecc_import(0, CURVE_P256, 0, n));
+    doorbell(0);
+    ecc_wait(20_000_000, "scalar n");
     void'(ecc_import(0, CURVE_P256, 0, n + 5));
+    doorbell(0);
+    ecc_wait(20_000_000, "scalar above n");
     void'(ecc_import(0, CURVE_P256, 0, (wide_t'(1) << 255) | (wide_t'(1) << 200)));
     void'(ecc_import(0, CURVE_P384, 3, ecc_key(CURVE_P384, 0).d));
     void'(ecc_import(0, CURVE_P521, 7, ecc_key(CURVE_P521, 0).d));
