@@ -553,10 +553,10 @@ A job that is turned down after its claim (a key of another type or size, a slot
 owned, a window) gives the claim back as it completes. The claims of a partition's jobs end when
 its reset completes, because none of its jobs is left.
 
-A writer waits for the count to reach zero before its first write. An import waits in the queue
-manager before its operands are staged, so it holds no core, no staging space and no validator. A
-generation waits in its partition's context before the clear step. The zeroization engine waits
-for the count to reach zero and for any writer of the record to end. Users counted before the
+A writer waits for the count to reach zero before its first write. An import or a generation
+waits in the queue manager before its operands are staged, so it holds no core, no staging space
+and no validator, and a generation's context checks the count again before its clear step. The
+zeroization engine waits for the count to reach zero and for any writer of the record to end. Users counted before the
 claim therefore run to completion on the old key, and no user is counted after it.
 
 A record becomes valid only after its last write: an import when its completion with ``OK`` is
@@ -711,9 +711,9 @@ request's job id, so its result words become the request's result. Sub-jobs are 
 from a descriptor, and they do not count against the quota.
 
 The request holds its record from its validation until its context is free again, and jobs
-naming the record complete with ``KEY_STATE`` in that time. The context starts the clear only when
-no job uses the record, and the record is marked valid only when the final sub-job has ended with
-``OK`` (`Record state and users`_).
+naming the record complete with ``KEY_STATE`` in that time. The request is staged, and its context
+starts the clear, only when no job uses the record, and the record is marked valid only when the
+final sub-job has ended with ``OK`` (`Record state and users`_).
 
 RSA
 ~~~
