@@ -543,7 +543,7 @@ cycle, together with the test of the record:
   ``READ_ERROR`` or ``WINDOW`` included).
 - An import (``RSA_IMPORT``, ``ECC_IMPORT``) or a generation (``RSA_KEYGEN``, ``ECC_KEYGEN``) is
   granted on a record that no writer holds and no zeroization names, valid or not. From that
-  cycle the record is being written.
+  cycle the record is being written and its valid bit is clear.
 - ``KEY_ZEROIZE`` is granted on a valid record that no writer holds and no zeroization names. From
   that cycle the record is being zeroized and its valid bit is clear. An owner change marks the
   record two cycles after the key store takes the request, once it has found the record's
@@ -560,10 +560,9 @@ zeroization engine waits for the count to reach zero and for any writer of the r
 claim therefore run to completion on the old key, and no user is counted after it.
 
 A record becomes valid only after its last write: an import when its completion with ``OK`` is
-written, a generation when its context installs the record and is free again. An import that
-completes with any other status, a generation that fails and a writer cut off by a partition
-reset leave no valid record. A writer turned down by the validator leaves the old record as it
-was.
+written, a generation when its context has installed the record and both the context and the
+request have ended. Any writer that does not install the record leaves no valid record, a writer
+turned down by the validator included.
 
 A job naming a record completes, with no alarm, as follows. The checks run in this order.
 

@@ -517,7 +517,7 @@ module tb_keystore;
     claim_check(KEY_CLAIM_WRITE, other, first, 3, ST_KEY_SLOT, "write by another partition");
     claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_OK, "write claim");
     check("writing at once", 64'(key_writing[first]), 1);
-    check("not usable while writing", 64'(key_valid[first]), 0);
+    check("not valid from the write claim", 64'(dut.valid_q[first]), 0);
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use while writing");
     claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_KEY_STATE, "second write");
     claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_KEY_STATE, "zeroization while writing");
@@ -534,14 +534,15 @@ module tb_keystore;
     check("both users ended", 64'(dut.use_q[first]), 0);
     check("quiet after the last user", 64'(key_quiet[first]), 1);
 
-    // a write turned down by the validator leaves the old record as it was
+    // a write turned down by the validator leaves no valid record either
     give_back(1'b0, KEY_CLAIM_WRITE, first);
+    valid_model[first] = 1'b0;
     check("write given back", 64'(key_writing[first]), 0);
-    check("old record usable again", 64'(key_valid[first]), 1);
-    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "use after the write was turned down");
-    give_back(1'b1, KEY_CLAIM_USE, first);
+    check("no record after the write was turned down", 64'(key_valid[first]), 0);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_SLOT, "use after the write was turned down");
 
     // a write that completes without an install leaves no valid record
+    fill_record(SHARED, part, first, 3, KEY_KIND_P384);
     claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_OK, "import claim");
     give_back(1'b1, KEY_CLAIM_WRITE, first);
     check("failed import leaves no record", 64'(key_valid[first]), 0);
@@ -595,9 +596,9 @@ module tb_keystore;
     check("context waits for the user", 64'(kg_quiet[part]), 0);
     give_back(1'b1, KEY_CLAIM_USE, first);
     check("context sees its record quiet", 64'(kg_quiet[part]), 1);
-    give_back(1'b1, KEY_CLAIM_WRITE, first);
-    check("still writing after the request completed", 64'(key_writing[first]), 1);
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use while the context writes");
+
+    // the context installs before the request's completion gives its claim back
     @(negedge clk);
     install <= '{valid: 1'b1, part: part, slot: first, kind: KEY_KIND_P256, length: 7'd3};
     @(negedge clk);
@@ -608,9 +609,25 @@ module tb_keystore;
     @(negedge clk);
     kg_free[part] <= 1'b1;
     @(negedge clk);
+    check("still held by the request", 64'(key_writing[first]), 1);
+    give_back(1'b1, KEY_CLAIM_WRITE, first);
     check("generated record valid", 64'(key_valid[first]), 1);
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "use of the generated record");
     give_back(1'b1, KEY_CLAIM_USE, first);
+
+    // a generation that ends without an install leaves no valid record
+    claim_check(KEY_CLAIM_WRITE, part, first, 4, ST_OK, "second generation claim");
+    @(negedge clk);
+    kg_claim <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_WRITE, length: '0};
+    @(negedge clk);
+    kg_claim <= '0;
+    kg_free[part] <= 1'b0;
+    give_back(1'b1, KEY_CLAIM_WRITE, first);
+    @(negedge clk);
+    kg_free[part] <= 1'b1;
+    @(negedge clk);
+    valid_model[first] = 1'b0;
+    check("failed generation leaves no record", 64'(key_valid[first] || key_writing[first]), 0);
   endtask
 
   // A partition reset ends every claim on the partition's records, and no other.

@@ -512,7 +512,6 @@ module srg_keystore
         logic       here;
         logic       cleared;
         use_count_t use_ends;
-        logic       write_done;
         logic       write_ends;
         logic       zero_ends;
 
@@ -521,8 +520,8 @@ module srg_keystore
         cleared = part_clear_i[PART_W'(owner_i[s].owner)] && owner_i[s].assigned;
         use_ends = use_count_t'(released(check_release_i, slot, KEY_CLAIM_USE)) +
             use_count_t'(released(done_release_i, slot, KEY_CLAIM_USE));
-        write_done = released(done_release_i, slot, KEY_CLAIM_WRITE);
-        write_ends = write_done || released(check_release_i, slot, KEY_CLAIM_WRITE);
+        write_ends = released(done_release_i, slot, KEY_CLAIM_WRITE) ||
+            released(check_release_i, slot, KEY_CLAIM_WRITE);
         zero_ends = released(check_release_i, slot, KEY_CLAIM_ZERO) ||
             (zero_taken && zero_first_q == slot);
 
@@ -538,28 +537,19 @@ module srg_keystore
           zero_pending_q[s] <= 1'b0;
         end
 
-        // A write that ends without an install may have left part of a record behind.
-        if (write_done) begin
-          valid_q[s] <= 1'b0;
-        end
-
         // A reset partition has no jobs left, so the claims of its records are void.
         if (cleared) begin
           use_q[s] <= '0;
           hold_q[s] <= '0;
           zero_pending_q[s] <= 1'b0;
-          if (hold_q[s]) valid_q[s] <= 1'b0;
         end
       end
 
       if (install_ok) begin
         valid_q[install_i.slot] <= 1'b1;
       end
-      if (granted && lookup_i.claim == KEY_CLAIM_ZERO) begin
+      if (granted && lookup_i.claim inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO}) begin
         valid_q[lookup_i.slot] <= 1'b0;
-      end
-      if (kg_claim_i.valid) begin
-        valid_q[kg_claim_i.slot] <= 1'b0;
       end
       if (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad)) begin
         valid_q[from_owner_q?cover_header_q : zero_first_q] <= 1'b0;
@@ -579,7 +569,7 @@ module srg_keystore
     end
   end
 
-  // A record being written is not usable even while its old header is still valid.
+  // A generated record is installed while its context still holds it.
   assign key_valid_o   = valid_q & ~writing;
   assign key_writing_o = writing;
 
