@@ -496,6 +496,8 @@ module tb_keystore;
     claim(kind, part, slot, length, granted);
     check({what, " status"}, 64'(claim_status(kind)), 64'(expected));
     check({what, " granted"}, 64'(granted), 64'(expected == ST_OK));
+    // a claim granted in error goes back at once, so that the test runs on
+    if (granted && expected != ST_OK) give_back(1'b0, kind, slot);
   endtask
 
   // Users, writers and zeroization claims decide in the lookup cycle.
