@@ -209,13 +209,13 @@ queue manager and task by task for the key store.
      - 176 s
    * - ``keystore`` own
      - passed, induction at depth 6
-     - 4 s
+     - 11 s
    * - ``keystore`` data
      - passed, depth 24
-     - 43 s
+     - 149 s
    * - ``keystore`` cover
-     - both covers reached
-     - 3 s
+     - both covers reached (step 5)
+     - 18 s
    * - ``keystore`` claim
      - passed, induction at depth 4
      - 14 s
