@@ -274,9 +274,9 @@ module srg_keystore
 
   // COVERING RECORD
   // An owner change names any slot. The record that holds it starts at the nearest valid or
-  // writing header at or below the slot. The search takes two cycles (target, then header), so the engine spends
-  // ZERO_SEEK on it. While the engine is busy elsewhere the search follows an owner change that
-  // still waits, so its record reads busy two cycles after the request.
+  // writing header at or below the slot. The search takes two cycles (target, then header), so
+  // the engine spends ZERO_SEEK on it. While the engine is busy elsewhere the search follows an
+  // owner change that still waits, so its record reads busy two cycles after the request.
   logic     engine_searching;
   slot_id_t cover_target_q;
   logic     cover_request_q;  // the target belongs to a waiting owner change
