@@ -221,7 +221,7 @@ queue manager and task by task for the key store.
      - 14 s
    * - ``keystore`` zero
      - passed, depth 40
-     - 1,134 s
+     - 493 s
 
 A write that lands in a slot whose partition does not own it, planted in a copy of the key store,
 fails ``read_returns_last_write`` of the ``data`` task in 3 seconds. An engine that ignores the use
