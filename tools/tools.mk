@@ -47,7 +47,19 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(ROUTER_EXE) \
   NUM_CORES=$(PNR_CORES) $(4)
 
-# $(call equiv_top,WORKDIR,TOP,FILELIST,CFG,NETLIST,STAGES,MACRO_MODELS): a routed netlist of the
-# whole top against its RTL, with the macros compared at their pins
+# $(call equiv_top,WORKDIR,TOP,FILELIST,CFG,SYNTH_NETLIST,ROUTED_NETLIST,STAGES,MACRO_MODELS): a
+# routed netlist of the whole top against its RTL in two proofs, with the macros compared at their
+# pins
 EQUIV_WALL ?= 3600
-equiv_top = TMPDIR=/tmp EQUIV_WALL=$(EQUIV_WALL) tools/equiv_top.sh $(1) $(2) $(3) "$(4)" $(5) $(6) $(7)
+equiv_top = TMPDIR=/tmp EQUIV_WALL=$(EQUIV_WALL) tools/equiv_top.sh $(1) $(2) $(3) "$(4)" $(5) $(6) \
+  $(7) $(8)
+
+# Options of the simulator for a netlist with the cell models: no delays and no timing checks.
+# Registers start unknown.
+SIM_GATE_FLAGS ?= -nospecify
+
+# $(call reset_check,NETLIST,TOP,CYCLES,LIBERTY,MACRO_LIBERTY,OUTFILE): the registers that an output
+# depends on and that are still unknown after CYCLES clock edges in reset, with every other input
+# unknown
+reset_check = $(SYNTH) reset-check --top $(2) --cycles $(3) --clock clk_i --reset rst_ni \
+  $(foreach lib,$(4),--lib $(lib)) $(foreach lib,$(5),--macro-lib $(lib)) -o $(6) $(1)
