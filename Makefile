@@ -207,8 +207,60 @@ pnr-report:
 	  PNR_NETLIST_OUT=$(abspath $(PNR_ROUTED))) > /dev/null
 	python3 pnr/check_summary.py $(PNR_DIR)/summary.txt
 
+# The routed netlist is proved against the synthesized one, and that against the RTL. The target
+# fails unless both proofs end with a pass.
 pnr-equiv: $(BUILD)/lists/srg_top.elab.f
-	$(call equiv_top,$(PNR_DIR)/equiv,srg_top,$<,$(PNR_CFG),$(PNR_ROUTED),$(PNR_STAGES),$(MACRO_MODELS))
+	$(call equiv_top,$(PNR_DIR)/equiv,srg_top,$<,$(PNR_CFG),$(PNR_NETLIST),$(PNR_ROUTED),$(PNR_STAGES),$(MACRO_MODELS))
+
+# GATE LEVEL
+# The routed netlist runs with the cell models of the PDK and the macro models, from unknown
+# register values: reset values, a few register accesses and one public RSA_MODEXP whose result
+# Python computes. GATE_NETLIST picks another netlist of the layout build, such as the synthesized
+# one.
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST ?= $(PNR_ROUTED)
+GATE_SEED    ?= 1
+CELL_DIR      = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+CELL_MODELS   = $(CELL_DIR)/verilog/sg13g2_udp.v $(CELL_DIR)/verilog/sg13g2_stdcell.v
+MACRO_LIBERTY = $(foreach macro,$(SRAM_MACROS),$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+
+.PHONY: pnr-gate pnr-gate-rtl pnr-reset-check
+pnr-gate: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	python3 dv/gate/gate_case.py $(GATE_DIR)/case.txt --seed $(GATE_SEED)
+	printf '%s\n' rtl/common/srg_pkg.sv $(SRAM_MODELS) $(CELL_MODELS) $(abspath $(GATE_NETLIST)) \
+	  dv/gate/tb_gate.sv > $(GATE_DIR)/files.f
+	$(call sim_run,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(SIM_GATE_FLAGS) \
+	  +define+GATE_NETLIST +case=$(GATE_DIR)/case.txt) > $(GATE_DIR)/gate.log 2>&1 \
+	  || { tail -30 $(GATE_DIR)/gate.log; echo "pnr-gate: failed"; exit 1; }
+	grep '^gate: ' $(GATE_DIR)/gate.log
+	grep -q '^gate: [0-9]* passed, 0 failed' $(GATE_DIR)/gate.log
+
+# The same testbench on the RTL of the layout build, which checks the testbench itself.
+pnr-gate-rtl:
+	@mkdir -p $(GATE_DIR)
+	python3 dv/gate/gate_case.py $(GATE_DIR)/case.txt --seed $(GATE_SEED)
+	$(call sim_run,rtl/srg_top.f,tb_gate,$(GATE_SEED),dv/gate/tb_gate.sv +define+SRG_SRAM_MACROS \
+	  +case=$(GATE_DIR)/case.txt) > $(GATE_DIR)/rtl.log 2>&1 \
+	  || { tail -30 $(GATE_DIR)/rtl.log; echo "pnr-gate-rtl: failed"; exit 1; }
+	grep '^gate: ' $(GATE_DIR)/rtl.log
+	grep -q '^gate: [0-9]* passed, 0 failed' $(GATE_DIR)/rtl.log
+
+# After 20 clock edges in reset, with every other input unknown, no register that an output
+# depends on may still be unknown. The result holds the unknown bits, the registers that hold
+# them and up to ten of their names.
+RESET_CHECK_CYCLES ?= 20
+
+pnr-reset-check: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	$(call reset_check,$<,srg_top,$(RESET_CHECK_CYCLES),$(CELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib,$(MACRO_LIBERTY),$(GATE_DIR)/reset_check.txt) \
+	  > $(GATE_DIR)/reset_check.log 2>&1 || { tail -20 $(GATE_DIR)/reset_check.log; exit 1; }
+	@bits=$$(sed -n 1p $(GATE_DIR)/reset_check.txt); registers=$$(sed -n 2p $(GATE_DIR)/reset_check.txt); \
+	  [[ $$bits =~ ^[0-9]+$$ && $$registers =~ ^[0-9]+$$ ]] \
+	  || { echo "pnr-reset-check: $(GATE_DIR)/reset_check.txt unreadable"; exit 1; }; \
+	  sed -n '3,$$p' $(GATE_DIR)/reset_check.txt; \
+	  echo "pnr-reset-check: $$bits bits in $$registers registers unknown after $(RESET_CHECK_CYCLES) cycles in reset"; \
+	  [[ $$bits == 0 ]]
 
 # UNIT SYNTHESIS
 # A unit alone against its own constraints in syn/, for its worst path before the top exists.
