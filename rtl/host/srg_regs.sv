@@ -378,6 +378,19 @@ module srg_regs
   assign bits = merge('0, pwdata_i, pstrb_i);
 
   // SETTINGS
+  // The merged value is taken in the setup phase to keep the read mux of the written register off
+  // the write path. These registers change only in an access phase, so the value still holds at
+  // the access.
+  word_t merged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merged_q <= '0;
+    end else if (psel_i && !penable_i) begin
+      merged_q <= merged;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_on_alarm_q <= 1'b0;
@@ -387,31 +400,31 @@ module srg_regs
       window_q <= '0;
     end else if (write_ok) begin
       unique case (address_decode.kind)
-        R_CTRL: halt_on_alarm_q <= merged[0];
-        R_BASE_QUANTUM: quantum_q <= merged[QUANTUM_W-1:0];
-        R_WEIGHT: weight_q[address_decode.index[PART_ID_W-1:0]] <= merged[WEIGHT_W-1:0];
-        R_QUOTA: quota_q[address_decode.index[PART_ID_W-1:0]] <= merged[QUOTA_W-1:0];
+        R_CTRL: halt_on_alarm_q <= merged_q[0];
+        R_BASE_QUANTUM: quantum_q <= merged_q[QUANTUM_W-1:0];
+        R_WEIGHT: weight_q[address_decode.index[PART_ID_W-1:0]] <= merged_q[WEIGHT_W-1:0];
+        R_QUOTA: quota_q[address_decode.index[PART_ID_W-1:0]] <= merged_q[QUOTA_W-1:0];
         R_WINDOW: begin
           unique case (address_decode.field)
             2'd0: begin
               window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].base[31:0]
-                  <= merged;
+                  <= merged_q;
             end
             2'd1: begin
               window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window]
-                  .base[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+                  .base[AXI_ADDR_W-1:32] <= merged_q[AXI_ADDR_W-33:0];
             end
             2'd2: begin
               window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].limit[31:0]
-                  <= merged;
+                  <= merged_q;
             end
             default: begin
               window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window]
-                  .limit[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+                  .limit[AXI_ADDR_W-1:32] <= merged_q[AXI_ADDR_W-33:0];
               window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].read
-                  <= merged[WINDOW_READ];
+                  <= merged_q[WINDOW_READ];
               window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].write
-                  <= merged[WINDOW_WRITE];
+                  <= merged_q[WINDOW_WRITE];
             end
           endcase
         end
@@ -546,12 +559,21 @@ module srg_regs
   // zeroized it and read it back, so the old key can never run under the new owner.
   logic       owner_write;
   key_owner_t owner_written;
-  key_owner_t owner_now;
+  key_owner_t owner_now_q;
 
   assign owner_write = write_ok && address_decode.kind == R_KEY_OWNER && pstrb_i[0];
   assign owner_written.assigned = pwdata_i[OWNER_ASSIGNED];
   assign owner_written.owner = pwdata_i[PART_ID_W-1:0];
-  assign owner_now = owner_q[address_decode.index];
+
+  // The addressed owner is read in the setup phase to keep the 512-way mux off the write path.
+  // No owner changes between the two phases, because a change in flight refuses owner writes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_now_q <= '0;
+    end else if (psel_i && !penable_i) begin
+      owner_now_q <= owner_q[address_decode.index];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -563,16 +585,16 @@ module srg_regs
       change_old_q <= '0;
     end else begin
       if (owner_write) begin
-        if (!owner_now.assigned) begin
+        if (!owner_now_q.assigned) begin
           if (owner_written.assigned) begin
             owner_q[address_decode.index] <= owner_written;
           end
-        end else if (!owner_written.assigned || owner_written.owner != owner_now.owner) begin
+        end else if (!owner_written.assigned || owner_written.owner != owner_now_q.owner) begin
           change_q <= 1'b1;
           change_request_q <= 1'b1;
           change_slot_q <= address_decode.index;
           change_owner_q <= owner_written;
-          change_old_q <= owner_now.owner;
+          change_old_q <= owner_now_q.owner;
         end
       end
       if (change_request_q && owner_zero_ready_i) begin
