@@ -93,3 +93,10 @@ puts [join $lines "\n"]
 if {[info exists ::env(PNR_NETLIST_OUT)]} {
   write_verilog $::env(PNR_NETLIST_OUT)
 }
+
+# WORST ENDPOINTS
+# They go to the step's log only, for the paths behind a negative slack.
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 10 -format end
+  report_checks -path_delay min -corner $corner -group_path_count 10 -format end
+}
