@@ -22,7 +22,7 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc
-set_thread_count 8
+set_thread_count 2
 synthesize
 write_netlist $outdir/$top.v
 
