@@ -60,7 +60,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
-search: ${EQUIV_SEARCH:-all}
+search: ${EQUIV_SEARCH:-moved}
 budget_wall_s: $EQUIV_WALL
 threads: 2
 report_json: 'report.json'
