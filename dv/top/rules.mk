@@ -219,12 +219,9 @@ test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LONG))
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_STREAM))
 
 # Records rewritten under a queued signature, and the light-load bound while a generation and
-# its partition's signatures hold every core. The generation and import rewrites find a fault
-# of the design (the record is not marked as being written) and are listed in the known issues.
-TOP_TESTS_KG_REWRITE := kg_rewrite_zeroize kg_light_load
-TOP_TESTS_KG_REWRITE_FAULTS := kg_rewrite_generation kg_rewrite_import
+# its partition's signatures hold every core.
+TOP_TESTS_KG_REWRITE := kg_rewrite_generation kg_rewrite_import kg_rewrite_zeroize kg_light_load
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE))
-TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE_FAULTS))
 
 # On the default build the busy partition generates an RSA-2048 key and is reset once the other
 # partition's P-256 key is made. With one key its signatures hold at most two cores.
