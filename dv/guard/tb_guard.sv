@@ -8,7 +8,7 @@ module tb_guard;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int errors = 0;
   int checks = 0;
   longint unsigned cycle = 0;

@@ -3,6 +3,10 @@
 // no transfer in reset, one in the first cycle after it, entries zeroed before use
 task automatic test_reset_ports();
   int unsigned waited = 0;
+
+  // Reset falls after time zero, because flops that start from random values see no edge in a
+  // variable's initial value.
+  #1;
   rst_n = 1'b0;
   end_valid = 1'b1;
   end_event = '0;

@@ -524,7 +524,7 @@ module tb_regs;
   // BUS DRIVERS
   // Inputs change after the falling edge, and ready signals are sampled just before the rising
   // edge that completes the handshake. A driver gives up when reset is asserted.
-  logic aborted;
+  logic aborted = 1'b0;
 
   typedef enum {
     WAIT_PREADY,
