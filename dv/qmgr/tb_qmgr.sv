@@ -1318,15 +1318,20 @@ module tb_qmgr
       tag = 0;
 
       // An ECC generation stages nothing, so it is matched to its oldest job not yet run.
+      // The table is walked with first and next, because Verilator declares a foreach's
+      // iterator twice in a task of a generate loop.
       if (j.opcode == OP_ECC_KEYGEN) begin
         int unsigned found;
+        int unsigned t;
         found = 0;
-        foreach (jobs[t]) begin
-          if (found == 0 && jobs[t].opcode == OP_ECC_KEYGEN && jobs[t].part == int'(j.part)
-              && (jobs[t].status inside {ST_OK, ST_WRITE_ERROR} || jobs[t].core_status != ST_OK)
-              && !jobs[t].lost && !keygen_run.exists(t)) begin
-            found = t;
-          end
+        if (jobs.first(t)) begin
+          do begin
+            if (found == 0 && jobs[t].opcode == OP_ECC_KEYGEN && jobs[t].part == int'(j.part)
+                && (jobs[t].status inside {ST_OK, ST_WRITE_ERROR} || jobs[t].core_status != ST_OK)
+                && !jobs[t].lost && !keygen_run.exists(t)) begin
+              found = t;
+            end
+          end while (jobs.next(t));
         end
         if (found == 0) begin
           fail("ECC generation with no job waiting");
@@ -1879,6 +1884,37 @@ module tb_qmgr
       auto_resume[PC] = 1'b1;
       wait_all_done(20000);
       $display("qmgr: pause at validation done at cycle %0d", cycle);
+    end
+
+    // a ring with work waits at a quota of two and is fetched again as its jobs complete
+    begin
+      int unsigned held_cycles;
+      int unsigned most_held;
+      int unsigned start;
+      part_cfg[PA] <= '{weight: 8'd1, quota: 4'd2};
+      wait_cycles(2);
+      for (int k = 0; k < 6; k++) submit(PA, OP_RSA_MODEXP, 1024, K_OK);
+      ring_doorbell(PA);
+      held_cycles = 0;
+      most_held = 0;
+      start = cycle;
+      while (ring_state[PA].sq_head != ring_idx_t'(sq_tail[PA]) || part_inflight[PA] != '0) begin
+        int unsigned held;
+        @(posedge clk);
+        held = int'(part_inflight[PA]) + int'(ovf_count[PA]);
+        if (held > most_held) most_held = held;
+        if (held == 2 && ring_state[PA].sq_head != ring_idx_t'(sq_tail[PA])) held_cycles++;
+        if (cycle - start > 100000) begin
+          fail("jobs at a quota of 2 did not complete");
+          break;
+        end
+      end
+      if (most_held > 2) fail($sformatf("%0d jobs held at a quota of 2", most_held));
+      if (held_cycles == 0) fail("ring never waited at its quota");
+      wait_all_done(100000);
+      part_cfg[PA] <= '{weight: 8'd1, quota: 4'd8};
+      wait_cycles(2);
+      $display("qmgr: ring waited %0d cycles at its quota, done at cycle %0d", held_cycles, cycle);
     end
 
     // FINAL CHECKS
