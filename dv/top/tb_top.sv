@@ -346,34 +346,110 @@ module tb_top;
              CFG.max_operand_bits);
     apply_reset(20);
 
+    // Each test runs in a fork of its own, so that Verilator makes a function of it alone. One
+    // function that holds every test with its tasks inlined is too large to compile.
     case (test_name)
-      "smoke": test_smoke();
-      "modexp": test_modexp_one();
-      "public": test_public();
-      "crt": test_crt();
-      "malformed": test_malformed();
-      "unsupported": test_unsupported();
-      "cq_fail": test_cq_fail();
-      "global_reset": test_global_reset();
-      "part_reset": test_part_reset(1'b0);
-      "part_reset_crt": test_part_reset(1'b1);
-      "entropy": test_entropy();
-      "random": test_random();
-      "cq_full": test_cq_full();
-      "key_isolation": test_key_isolation();
-      "crt_all": test_crt_all();
-      "reset_crt_in_flight": test_reset_crt_in_flight();
-      "overflow_quota": test_overflow_quota();
-      "composite_import": test_composite_import();
-      "reset_access": test_reset_access();
-      "charges": test_charges();
-      "perf_sign": test_perf_sign();
-      "perf_fair": test_perf_fair();
-      "flood": test_flood();
-      "keygen_smoke": test_keygen_smoke();
+      "smoke":
+      fork
+        test_smoke();
+      join
+      "modexp":
+      fork
+        test_modexp_one();
+      join
+      "public":
+      fork
+        test_public();
+      join
+      "crt":
+      fork
+        test_crt();
+      join
+      "malformed":
+      fork
+        test_malformed();
+      join
+      "unsupported":
+      fork
+        test_unsupported();
+      join
+      "cq_fail":
+      fork
+        test_cq_fail();
+      join
+      "global_reset":
+      fork
+        test_global_reset();
+      join
+      "part_reset":
+      fork
+        test_part_reset(1'b0);
+      join
+      "part_reset_crt":
+      fork
+        test_part_reset(1'b1);
+      join
+      "entropy":
+      fork
+        test_entropy();
+      join
+      "random":
+      fork
+        test_random();
+      join
+      "cq_full":
+      fork
+        test_cq_full();
+      join
+      "key_isolation":
+      fork
+        test_key_isolation();
+      join
+      "crt_all":
+      fork
+        test_crt_all();
+      join
+      "reset_crt_in_flight":
+      fork
+        test_reset_crt_in_flight();
+      join
+      "overflow_quota":
+      fork
+        test_overflow_quota();
+      join
+      "composite_import":
+      fork
+        test_composite_import();
+      join
+      "reset_access":
+      fork
+        test_reset_access();
+      join
+      "charges":
+      fork
+        test_charges();
+      join
+      "perf_sign":
+      fork
+        test_perf_sign();
+      join
+      "perf_fair":
+      fork
+        test_perf_fair();
+      join
+      "flood":
+      fork
+        test_flood();
+      join
+      "keygen_smoke":
+      fork
+        test_keygen_smoke();
+      join
       default:
-      if (test_name.substr(0, 2) == "kg_") run_keygen_test(test_name);
-      else run_ecc_test(test_name);
+      fork
+        if (test_name.substr(0, 2) == "kg_") run_keygen_test(test_name);
+        else run_ecc_test(test_name);
+      join
     endcase
 
     if (alarm_reported) begin

@@ -785,26 +785,81 @@
   endtask
 
   // TEST NAMES
+  // One fork per test, so that Verilator compiles each test as a function of its own.
   task automatic run_ecc_test(string name);
     case (name)
-      "ecc_sign_p256": test_ecc_sign(CURVE_P256);
-      "ecc_sign_p384": test_ecc_sign(CURVE_P384);
-      "ecc_sign_p521": test_ecc_sign(CURVE_P521);
-      "ecc_verify_p256": test_ecc_verify(CURVE_P256);
-      "ecc_verify_p384": test_ecc_verify(CURVE_P384);
-      "ecc_verify_p521": test_ecc_verify(CURVE_P521);
-      "ecc_ecdh_p256": test_ecc_ecdh(CURVE_P256);
-      "ecc_ecdh_p384": test_ecc_ecdh(CURVE_P384);
-      "ecc_ecdh_p521": test_ecc_ecdh(CURVE_P521);
-      "ecc_x25519": test_ecc_x25519(3);
-      "ecc_x25519_many": test_ecc_x25519(16);
-      "ecc_import": test_ecc_import();
-      "ecc_entropy": test_ecc_entropy();
-      "ecc_nonce_p256": test_ecc_nonce(CURVE_P256);
-      "ecc_nonce_p384": test_ecc_nonce(CURVE_P384);
-      "ecc_nonce_p521": test_ecc_nonce(CURVE_P521);
-      "ecc_mixed": test_ecc_mixed();
-      "ecc_part_reset": test_ecc_part_reset();
+      "ecc_sign_p256":
+      fork
+        test_ecc_sign(CURVE_P256);
+      join
+      "ecc_sign_p384":
+      fork
+        test_ecc_sign(CURVE_P384);
+      join
+      "ecc_sign_p521":
+      fork
+        test_ecc_sign(CURVE_P521);
+      join
+      "ecc_verify_p256":
+      fork
+        test_ecc_verify(CURVE_P256);
+      join
+      "ecc_verify_p384":
+      fork
+        test_ecc_verify(CURVE_P384);
+      join
+      "ecc_verify_p521":
+      fork
+        test_ecc_verify(CURVE_P521);
+      join
+      "ecc_ecdh_p256":
+      fork
+        test_ecc_ecdh(CURVE_P256);
+      join
+      "ecc_ecdh_p384":
+      fork
+        test_ecc_ecdh(CURVE_P384);
+      join
+      "ecc_ecdh_p521":
+      fork
+        test_ecc_ecdh(CURVE_P521);
+      join
+      "ecc_x25519":
+      fork
+        test_ecc_x25519(3);
+      join
+      "ecc_x25519_many":
+      fork
+        test_ecc_x25519(16);
+      join
+      "ecc_import":
+      fork
+        test_ecc_import();
+      join
+      "ecc_entropy":
+      fork
+        test_ecc_entropy();
+      join
+      "ecc_nonce_p256":
+      fork
+        test_ecc_nonce(CURVE_P256);
+      join
+      "ecc_nonce_p384":
+      fork
+        test_ecc_nonce(CURVE_P384);
+      join
+      "ecc_nonce_p521":
+      fork
+        test_ecc_nonce(CURVE_P521);
+      join
+      "ecc_mixed":
+      fork
+        test_ecc_mixed();
+      join
+      "ecc_part_reset":
+      fork
+        test_ecc_part_reset();
+      join
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
