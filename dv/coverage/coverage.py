@@ -13,9 +13,12 @@ UNITS = [
     (r"rtl/core/srg_(mmul|mult32_pipe)", "mmul"),
     (r"rtl/core/srg_bnalu", "bnalu"),
     (r"rtl/core/srg_expseq", "expseq"),
-    (r"rtl/core/srg_core", "core"),
+    (r"rtl/core/srg_(eccseq|ecc_curves)", "eccseq"),
+    (r"rtl/core/srg_(core|seq_issue)", "core"),
     (r"rtl/host/srg_qmgr", "qmgr"),
-    (r"rtl/host/srg_regs", "regs"),
+    (r"rtl/host/srg_(regs|charge_count)", "regs"),
+    (r"rtl/keygen/srg_(keygen_divstep|divstep)", "divstep"),
+    (r"rtl/keygen/", "keygen"),
     (r"rtl/shared/srg_sched", "sched"),
     (r"rtl/shared/srg_keystore", "keystore"),
     (r"rtl/shared/srg_entropy", "entropy"),
@@ -81,6 +84,17 @@ def excluded(exclusions, file_name, line):
             entry[4] += 1
             return True
     return False
+
+
+def ranges(numbers):
+    """Line numbers as a short list of single lines and ranges."""
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(str(first) if first == last else f"{first}-{last}" for first, last in spans)
 
 
 def percent(hit, total):
@@ -157,6 +171,33 @@ def main():
     print("largest gaps (points missed per file):")
     for (file_name, kind), count in sorted(missed.items(), key=lambda item: -item[1])[:args.gaps]:
         print(f"  {count:5} {kind:<6} {file_name}")
+
+    # uncovered lines of every unit below target, also kept in the build folder
+    missed_lines = defaultdict(lambda: defaultdict(set))
+    for (file_name, line, _, kind, _), count in points.items():
+        if not count:
+            missed_lines[file_name][kind].add(line)
+    below = [unit for unit in sorted(table)
+             if any(percent(*table[unit][kind]) < args.target for kind in ("line", "branch"))]
+    report = []
+    for unit in below:
+        row = table[unit]
+        report.append(f"{unit}: lines {percent(*row['line']):.1f}%, "
+                      f"branches {percent(*row['branch']):.1f}%")
+        for file_name in sorted(missed_lines):
+            if unit_of(file_name) != unit:
+                continue
+            for kind in ("line", "branch"):
+                if missed_lines[file_name][kind]:
+                    report.append(f"  {file_name} {kind}: "
+                                  f"{ranges(sorted(missed_lines[file_name][kind]))}")
+    with open(os.path.join(args.build, "gaps.txt"), "w") as gaps:
+        gaps.write("".join(entry + "\n" for entry in report))
+    if below:
+        print(f"units below {args.target:g}% (uncovered lines, all of them in "
+              f"{os.path.join(args.build, 'gaps.txt')}):")
+        for entry in report:
+            print(f"  {entry if len(entry) <= 160 else entry[:156] + ' ...'}")
 
     for entry in exclusions:
         if entry[4] == 0:

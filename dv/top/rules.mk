@@ -37,10 +37,6 @@ TOP_KNOWN_FAILING :=
 TOP_SIM_ARGS    ?= $(TOP_MERGED_ARGS)
 TOP_MERGED_ARGS := +import_computes_n +charge_counters
 
-TOP_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --build-jobs 2 -CFLAGS -std=c++17 \
-  --coverage-line --coverage-user
-
 $(TOP_TLM_LIB).so: $(TOP_C_FILES) $(TOP_C_HEADERS)
 	@mkdir -p $(@D)
 	$(TOP_CC) $(TOP_CFLAGS) -shared $(TOP_C_FILES) -o $@ $(TOP_LDLIBS)
@@ -117,20 +113,10 @@ perf-fair: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 perf-flood: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 	@$(call top_perf,flood,flood)
 
-# Verilator runs the same tests for coverage, from random register values.
-$(TOP_BUILD)/verilator/Vtb: $(TOP_SOURCES) $(TOP_FIXTURES) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -f $(TOP_FILES) --top-module tb_top \
-	  $(abspath $(TOP_C_FILES)) -CFLAGS -I$(abspath dv/tlm) -LDFLAGS $(TOP_LDLIBS) \
-	  --Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-
-test-top-verilator: $(TOP_BUILD)/verilator/Vtb
-	@$(foreach test,$(TOP_TESTS_SMALL),$(TOP_BUILD)/verilator/Vtb +verilator+seed+$(TOP_SEED) \
-	  +verilator+rand+reset+2 +test=$(test) +fixtures=$(TOP_FIXTURES) \
-	  +verilator+coverage+file+$(TOP_BUILD)/coverage_$(test).dat \
-	  > $(TOP_BUILD)/verilator_$(test).log 2>&1 \
-	  || { tail -30 $(TOP_BUILD)/verilator_$(test).log; exit 1; }; \
-	  grep -h "^$(test): [0-9]* passed, 0 failed" $(TOP_BUILD)/verilator_$(test).log &&) true
+# Verilator runs the top-level coverage set from random register values (dv/coverage/rules.mk).
+test-top-verilator: $(COV_BUILD)/top.done
+	@! test -f $(COV_BUILD)/top.failed || { echo "top: Verilator runs failed:"; \
+	  cat $(COV_BUILD)/top.failed; exit 1; }
 
 # ECC TESTS
 # The one-core build lets a test control the entropy words a job takes.
