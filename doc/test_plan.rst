@@ -257,22 +257,37 @@ Coverage
 line, branch and user coverage, runs each with its CI arguments from random register values, and
 merges the data with ``verilator_coverage``. The check counts the points of ``rtl/`` merged over
 instances and runs, reports them per unit and in total, and fails below 90% of lines or of
-branches, when a testbench does not build or fails, or when a cover point of
-``dv/coverage/cover_points.txt`` is not hit. Testbench files are not counted.
-
-Exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its reason. Today they are
-the behavioral models of the SRAM macros, which synthesis replaces by the macros. Code that no
-build elaborates (the macro tiling of the RAM wrappers, generate branches of other
-configurations) has no points and is not counted either.
+branches, when a testbench does not build or fails a run, or when a cover point of
+``dv/coverage/cover_points.txt`` is not hit. Testbench files are not counted. Every unit below
+90% is listed with its uncovered lines, and the whole list is written to
+``build/coverage/gaps.txt``.
 
 Verilator counts a line point per block of statements and a branch point per arm of each
-``if``, ``case`` and conditional operator. The figures below are from the first run of
-``make coverage``. It fails today: the register file and guard testbenches fail under Verilator
-from random register values (``regs``: 803 mismatches, among them ``BRESP`` on page writes;
-``guard``: a result offered and the alarm seen in reset at cycle 0), the register file run stops
-before it writes any data, and the top-level testbench had not finished building when the
-figures were taken. ``srg_regs`` and ``srg_top`` therefore have no points yet, and the total
-covers the other units only.
+``if``, ``case`` and conditional operator. Exclusions are listed in
+``dv/coverage/exclusions.tsv``, each with its reason. Today they are the behavioral models of the
+SRAM macros, which synthesis replaces by the macros, and the RAM wrappers' functions that pick
+the macro tiling at elaboration. Code that no build elaborates (generate branches of other
+configurations) has no points and is not counted either.
+
+The top level is measured on the two-core build of ``tb_top`` (two cores, four partitions,
+2,048 bits), which also runs most CI top-level tests. It runs the RSA and host tests of the CI
+set on that build (``TOP_TESTS_SMALL``). The ECC and key-generation tests of the same build are
+left out. Under Verilator with coverage the build simulates about 3,000 cycles per second of
+processor time, so a P-256 signature (about 900,000 cycles) takes five minutes and an RSA-512 key generation takes
+hours. The ECC sequencer, the key generator and the divstep engine are therefore measured by
+their unit testbenches (``core_ecc``, ``keygen`` and ``divstep``) and by what the top-level RSA
+tests reach of them.
+
+We run each top-level test in a ``fork`` of its own. Verilator inlines every task at each call,
+and with all tests in one process the testbench became a single function of 828,000 lines of
+C++ that did not compile in half an hour. Split by test, the build took 28 minutes with two
+compile jobs on a loaded machine.
+
+The figures below are from one run of the ``make coverage`` testbenches on the tree of this
+change, merged and checked as the target does. ``core_ecc`` had not been run when they were
+taken, and the key generator's own testbench is not in the set, because its models divide
+8,192-bit numbers, which Verilator refuses. The check therefore fails, on the total and on a
+testbench that did not run.
 
 .. list-table::
    :header-rows: 1
@@ -287,38 +302,70 @@ covers the other units only.
      - 100.0% (11/11)
      - 100.0% (30/30)
    * - core
-     - 79.4% (50/63)
-     - 96.7% (116/120)
+     - 81.9% (59/72)
+     - 97.6% (162/166)
+   * - divstep
+     - 100.0% (154/154)
+     - 100.0% (232/232)
+   * - eccseq
+     - 4.6% (37/800)
+     - 35.5% (27/76)
    * - entropy
-     - 100.0% (14/14)
+     - 100.0% (15/15)
      - 100.0% (26/26)
    * - expseq
-     - 94.9% (444/468)
-     - 96.6% (112/116)
+     - 95.9% (583/608)
+     - 96.4% (106/110)
    * - guard
-     - 100.0% (24/24)
-     - 94.7% (36/38)
+     - 100.0% (29/29)
+     - 100.0% (48/48)
+   * - keygen
+     - 25.9% (51/197)
+     - 27.9% (63/226)
    * - keystore
-     - 93.5% (29/31)
+     - 96.8% (30/31)
      - 100.0% (68/68)
    * - mmul
-     - 94.4% (85/90)
-     - 94.9% (74/78)
+     - 94.5% (86/91)
+     - 95.0% (76/80)
    * - qmgr
-     - 92.0% (161/175)
-     - 94.5% (274/290)
+     - 91.0% (201/221)
+     - 95.2% (295/310)
+   * - regs
+     - 99.4% (171/172)
+     - 94.7% (108/114)
    * - sched
-     - 100.0% (81/81)
-     - 97.1% (99/102)
-   * - total without regs and top
-     - 94.2% (943/1001)
-     - 96.5% (899/932)
+     - 99.0% (98/99)
+     - 98.4% (124/126)
+   * - top
+     - 100.0% (2/2)
+     - 100.0% (6/6)
+   * - total
+     - 61.7% (1,571/2,546)
+     - 85.3% (1,435/1,682)
 
-The largest gaps are the core's RAM block (``srg_core_rams``, 11 line points), the sequencer and
-its decoder (20 line points), and the queue manager's cost unit and validator (6 line and 10
-branch points). Nine of the ten cover points are hit. ``quota_reached`` (a ring with work that
-waits at its quota) is hit by no run, so the queue manager test needs a case that holds a
-partition at its quota while descriptors wait.
+All ten cover points are hit, ``quota_reached`` by the queue manager test's case that holds a
+ring at a quota of two. The top-level runs alone give 55.4% of lines and 73.6% of branches. The
+units below 90% are these:
+
+- ``eccseq`` (4.6% of lines, 35.5% of branches). The program ROM is 708 of its 800 line points,
+  one per program word, and no run in the set executes an ECC program. The ``core_ecc`` run is
+  the one meant to cover them.
+- ``keygen`` (25.9% and 27.9%). Only the validation and refusal paths are reached, from the
+  top-level RSA tests. The executor (``srg_keygen_exec.sv``), the sieve, the product unit and
+  the fetch of e are not run under Verilator at all.
+- ``core`` (81.9% of lines, 97.6% of branches). The misses are the bank and RAM selection
+  functions of ``srg_core_rams.sv`` (lines 97-100, 117-119 and 352-355), the drain state's
+  wait and the default arm of the job state machine in ``srg_core.sv`` (lines 121 and 142).
+
+Without the ECC sequencer and the key generator the other units give 95.7% of lines and 97.5% of
+branches. Every uncovered line is listed in ``build/coverage/gaps.txt`` after a run.
+
+The measured parts of one run took these wall times with two jobs on a machine whose load
+average was about 30 on eight cores: 28.6 minutes for the top-level build, 1 to 3.5 minutes for
+each unit build, and 1,918 seconds for the 19 top-level runs one after another (public 448 s
+and crt 523 s the longest). ``make coverage`` was not timed from start to end. It does not fit
+the half hour of CI on such a machine, so it stays a separate target.
 
 Cases not yet covered
 ---------------------
