@@ -273,20 +273,20 @@ The top level is measured on the two-core build of ``tb_top`` (two cores, four p
 2,048 bits), which also runs most CI top-level tests. It runs the RSA and host tests of the CI
 set on that build (``TOP_TESTS_SMALL``). The ECC and key-generation tests of the same build are
 left out. Under Verilator with coverage the build simulates about 3,000 cycles per second of
-processor time, so a P-256 signature (about 900,000 cycles) takes five minutes and an RSA-512 key generation takes
-hours. The ECC sequencer, the key generator and the divstep engine are therefore measured by
-their unit testbenches (``core_ecc``, ``keygen`` and ``divstep``) and by what the top-level RSA
-tests reach of them.
+processor time, so a P-256 signature (about 900,000 cycles) takes five minutes and an RSA-512
+key generation takes hours. The ECC sequencer and the divstep engine are therefore measured by
+their unit testbenches (``core_ecc`` and ``divstep``). The key generator is measured only where
+the top-level RSA tests reach it.
 
 We run each top-level test in a ``fork`` of its own. Verilator inlines every task at each call,
 and with all tests in one process the testbench became a single function of 828,000 lines of
 C++ that did not compile in half an hour. Split by test, the build took 28 minutes with two
 compile jobs on a loaded machine.
 
-The figures below are from one run of the ``make coverage`` testbenches on the tree of this
-change, merged and checked as the target does. ``core_ecc`` had not been run when they were
-taken, and the key generator's own testbench is not in the set, because its models divide
-8,192-bit numbers, which Verilator refuses. The check therefore fails, on the total and on a
+The figures below are from one run of the ``make coverage`` testbenches, merged and checked as
+the target does. ``core_ecc`` had not been run when they were taken, and the key generator's own
+testbench is not in the set, because its models divide 8,192-bit numbers, which Verilator
+refuses. The check therefore fails, on the total and on a
 testbench that did not run.
 
 .. list-table::
