@@ -286,8 +286,7 @@ compile jobs on a loaded machine.
 The figures below are from one run of the ``make coverage`` testbenches, merged and checked as
 the target does. ``core_ecc`` had not been run when they were taken, and the key generator's own
 testbench is not in the set, because its models divide 8,192-bit numbers, which Verilator
-refuses. The check therefore fails, on the total and on a
-testbench that did not run.
+refuses. The check therefore fails, on the total and on a testbench that did not run.
 
 .. list-table::
    :header-rows: 1
