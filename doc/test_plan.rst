@@ -284,9 +284,9 @@ C++ that did not compile in half an hour. Split by test, the build took 28 minut
 compile jobs on a loaded machine.
 
 The figures below are from one run of the ``make coverage`` testbenches, merged and checked as
-the target does. ``core_ecc`` had not been run when they were taken, and the key generator's own
-testbench is not in the set, because its models divide 8,192-bit numbers, which Verilator
-refuses. The check therefore fails, on the total and on a testbench that did not run.
+the target does. The key generator's own testbench is not in the set, because its models divide
+8,192-bit numbers, which Verilator refuses. Lines meet the target and branches do not, so the
+check fails.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +307,8 @@ refuses. The check therefore fails, on the total and on a testbench that did not
      - 100.0% (154/154)
      - 100.0% (232/232)
    * - eccseq
-     - 4.6% (37/800)
-     - 35.5% (27/76)
+     - 96.1% (769/800)
+     - 96.1% (73/76)
    * - entropy
      - 100.0% (15/15)
      - 100.0% (26/26)
@@ -340,31 +340,31 @@ refuses. The check therefore fails, on the total and on a testbench that did not
      - 100.0% (2/2)
      - 100.0% (6/6)
    * - total
-     - 61.7% (1,571/2,546)
-     - 85.3% (1,435/1,682)
+     - 90.5% (2,303/2,546)
+     - 88.0% (1,481/1,682)
 
 All ten cover points are hit, ``quota_reached`` by the queue manager test's case that holds a
-ring at a quota of two. The top-level runs alone give 55.4% of lines and 73.6% of branches. The
-units below 90% are these:
+ring at a quota of two. The top-level runs alone give 55.4% of lines and 73.6% of branches.
 
-- ``eccseq`` (4.6% of lines, 35.5% of branches). The program ROM is 708 of its 800 line points,
-  one per program word, and no run in the set executes an ECC program. The ``core_ecc`` run is
-  the one meant to cover them.
-- ``keygen`` (25.9% and 27.9%). Only the validation and refusal paths are reached, from the
-  top-level RSA tests. The executor (``srg_keygen_exec.sv``), the sieve, the product unit and
-  the fetch of e are not run under Verilator at all.
+The units below 90% are these:
+
+- ``keygen`` (25.9% of lines, 27.9% of branches). Only the validation and refusal paths are
+  reached, from the top-level RSA tests. The executor (``srg_keygen_exec.sv``), the sieve, the
+  product unit and the fetch of e are not run under Verilator at all. Its 163 missed branches
+  keep the total below 90%.
 - ``core`` (81.9% of lines, 97.6% of branches). The misses are the bank and RAM selection
   functions of ``srg_core_rams.sv`` (lines 97-100, 117-119 and 352-355), the drain state's
   wait and the default arm of the job state machine in ``srg_core.sv`` (lines 121 and 142).
 
-Without the ECC sequencer and the key generator the other units give 95.7% of lines and 97.5% of
-branches. Every uncovered line is listed in ``build/coverage/gaps.txt`` after a run.
+Without the key generator the other units give 95.9% of lines and 97.4% of branches. Every
+uncovered line is listed in ``build/coverage/gaps.txt`` after a run.
 
 The measured parts of one run took these wall times with two jobs on a machine whose load
 average was about 30 on eight cores: 28.6 minutes for the top-level build, 1 to 3.5 minutes for
-each unit build, and 1,918 seconds for the 19 top-level runs one after another (public 448 s
-and crt 523 s the longest). ``make coverage`` was not timed from start to end. It does not fit
-the half hour of CI on such a machine, so it stays a separate target.
+each unit build, 1,918 seconds for the 19 top-level runs one after another (public 448 s and
+crt 523 s the longest), about 10 minutes for the ``core`` run and 183 seconds for ``core_ecc``.
+``make coverage`` was not timed from start to end. It does not fit the half hour of CI on such a
+machine, so it stays a separate target.
 
 Cases not yet covered
 ---------------------

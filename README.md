@@ -173,13 +173,12 @@ cycles (`make test-divstep`).
 - `make formal` fails, because the key store's zeroization proof is undecided. The queue
   manager's proofs are bounded (depth 24, and 10 for windows) and do not reach a record on the
   ring. The scheduler's bounded check of depth 20 after the sub-job changes did not finish.
-- `make coverage` fails. With every testbench but `core_ecc` run, it measures 61.7% of lines and
-  85.3% of branches against 90% (`doc/test_plan.rst`). The ECC sequencer (4.6% of lines, most of
-  them its program ROM) and the key generator (25.9%) are not run under Verilator, because there
-  a top-level ECC operation takes minutes and a key generation hours, and the key generator's
-  testbench divides 8,192-bit numbers, which Verilator refuses. The top level is measured on the two-core
-  build with its RSA and host tests only, and the whole target takes longer than the half hour
-  of CI.
+- `make coverage` fails on branches: it measures 90.5% of lines and 88.0% of branches against
+  90% (`doc/test_plan.rst`). The key generator (25.9% of lines, 27.9% of branches) is not run
+  under Verilator, because there a top-level key generation takes hours and the key generator's
+  testbench divides 8,192-bit numbers, which Verilator refuses. The core's RAM selection
+  functions leave it at 81.9% of lines. The top level is measured on the two-core build with
+  its RSA and host tests only, and the whole target takes longer than the half hour of CI.
 - The performance runs use the simulator, because Verilator's build of the default configuration
   takes longer than the runs. The 1,024-bit `public` and `crt` tests exceed the testbench's stall
   limit at two PEs, so the sweep leaves them out.
