@@ -19,7 +19,8 @@ PYTHON       ?= python3
 
 TOP_TESTS_SMALL := smoke modexp public crt malformed unsupported cq_fail global_reset \
   part_reset part_reset_crt entropy random cq_full key_isolation composite_import reset_access \
-  overflow_quota charges reset_crt_in_flight
+  overflow_quota charges reset_crt_in_flight reset_idle part_reset_idle part_reset_read \
+  part_reset_write
 TOP_TESTS_DEFAULT := smoke modexp crt crt_all
 TOP_TESTS_FULL := public crt malformed cq_fail part_reset part_reset_crt random charges \
   reset_crt_in_flight
@@ -28,7 +29,13 @@ TOP_TESTS_FULL := public crt malformed cq_fail part_reset part_reset_crt random 
 # 2,048 bits, the default four, eight, eight and 4,096. CI takes the minimum and one-core builds.
 TOP_BUILDS       := min layout two_pe half_bits
 TOP_TESTS_BUILDS := min-smoke min-crt_all layout-crt_all
-TOP_TESTS_SWEEP  := smoke modexp random crt_all part_reset key_isolation composite_import
+TOP_TESTS_SWEEP  := smoke modexp public crt random crt_all part_reset key_isolation \
+  composite_import reset_idle part_reset_idle part_reset_read part_reset_write ecc_sign_p256 \
+  ecc_verify_p256 ecc_x25519 kg_p256
+
+# On the one-core build the global reset test also predicts a signature from the entropy words
+# taken after the reset.
+test-top: test-top-one-reset_idle
 
 # Tests that find faults of the design are listed here and in the known issues.
 TOP_KNOWN_FAILING :=
@@ -75,7 +82,7 @@ test-top-default-%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_
 	@$(call top_sim,$*,default,+define+TB_DEFAULT_CFG)
 
 define top_build_rule
-test-top-$(1)-%: $$(TOP_TLM_LIB).so $$(TOP_FIXTURES) $$(TOP_SOURCES) FORCE
+test-top-$(1)-%: $$(TOP_TLM_LIB).so $$(TOP_FIXTURES) $$(TOP_ECC_FIXTURES) $$(TOP_SOURCES) FORCE
 	@$$(call top_sim,$$*,$(1),+define+TB_BUILD_CFG=$$(BUILD_NAME_$(1)))
 endef
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rule,$(build))))

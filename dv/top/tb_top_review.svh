@@ -401,3 +401,438 @@
     if (aborted_total[1] == 0) fail("the reset partition had no aborted job");
     check_counters("after a partition reset");
   endtask
+
+  // GLOBAL RESET ALONE
+  // Every input port presents a transfer while rst_ni is low and keeps it into the first cycle
+  // after, so each one must be taken in that cycle and none before. The AXI4 manager sees every
+  // ready high throughout. On the one-core build the entropy word taken in the first cycle is the
+  // blinding word of an import, and the signature after it is predicted from the words that
+  // follow, so a lost or repeated first word changes r and s.
+  task automatic test_reset_idle();
+    int tag;
+    int slot = 0;
+    bit exact_nonce = CFG.num_cores == 1;
+    int nonce_words = (256 + 64 + 63) / 64;
+    localparam host_word_t FIRST_WORD = 64'h5352_4703_F125_7C1E;
+    logic [7:0] p256 = 8'h01;  // the ECC curve constants are declared further down
+    wide_t big_e;
+    bit aw_first;
+    bit w_first;
+    bit ar_first;
+    bit entropy_first;
+    bit apb_first;
+    bit read_done = 1'b0;
+    bit write_done = 1'b0;
+    int waited = 0;
+    longint busy;
+    key_fixture_t key;
+    logic [31:0] data;
+    load_fixtures();
+    load_ecc_fixtures();
+    if (keys.size() == 0) return;
+    key = keys[key_index(512, 0)];
+
+    // state away from the reset values
+    setup_partition(0, 3);
+    set_window(0, 1, region(0) + OUTSIDE, region(0) + OUTSIDE + 40'hFFF, 1'b1, 1'b0);
+    apb_write(REG_CTRL, 1);
+    apb_write(REG_BASE_QUANTUM, 1000);
+    apb_write(REG_WEIGHT_BASE + 12'(4 * (NP - 1)), 7);
+    assign_slots(0, 0, 4);
+    short_modexp(0, tag);
+    wait_done(200_000, "job before the reset");
+    health_failure();
+    if (irq[0] !== 1'b1) fail("irq_o[0] low with a completion pending before the reset");
+
+    // reset with every port driven
+    @(posedge clk);
+    rst_n <= 1'b0;
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b1;
+    apb_pwrite <= 1'b1;
+    apb_paddr <= REG_CTRL;
+    apb_pwdata <= 32'h1;
+    apb_pstrb <= 4'hF;
+    axil_arvalid <= 1'b1;
+    axil_araddr <= 15'(PG_CQ_SIZE);
+    axil_rready <= 1'b1;
+    axil_awvalid <= 1'b1;
+    axil_awaddr <= 15'(PG_IRQ_ENABLE);
+    axil_wvalid <= 1'b1;
+    axil_wdata <= 32'h5;
+    axil_wstrb <= 4'hF;
+    axil_bready <= 1'b1;
+    force entropy_valid = 1'b1;
+    force entropy_data = FIRST_WORD;
+    force m_arready = 1'b1;
+    force m_awready = 1'b1;
+    force m_wready = 1'b1;
+    repeat (7) @(posedge clk);
+
+    // An APB access phase cannot run on into the first cycle, so it ends one cycle early.
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+    @(posedge clk);
+
+    // The testbench copy of the windows is emptied with the design's, so any burst from here
+    // on fails its window check until a partition is set up again.
+    for (int p = 0; p < int'(NP); p++) begin
+      for (int w = 0; w < 4; w++) begin
+        win_base[p][w] = 40'h1;
+        win_limit[p][w] = 40'h0;
+      end
+    end
+
+    // the words after the first, each followed by a filler for the key-generation buffer
+    big_e = random_below(curve_n(p256), 256) + 1;
+    entropy_source_on = 1'b0;
+    if (exact_nonce) begin
+      entropy_script.push_back(64'h5352_4702_0000_0000);
+      for (int i = 0; i <= nonce_words; i++) begin
+        entropy_script.push_back(i < nonce_words ? big_e[64*i+:64] : 64'h5352_4701_0000_0001);
+        entropy_script.push_back(64'h5352_4702_0000_0001 + 64'(i));
+      end
+    end
+
+    // first cycle: APB setup phase, page read and write, entropy word
+    rst_n <= 1'b1;
+    apb_psel <= 1'b1;
+    apb_pwrite <= 1'b0;
+    apb_paddr <= REG_WEIGHT_BASE;
+    @(posedge clk);
+    ar_first = axil_arready;
+    aw_first = axil_awready;
+    w_first = axil_wready;
+    entropy_first = entropy_ready;
+    release entropy_valid;
+    release entropy_data;
+    release m_arready;
+    release m_awready;
+    release m_wready;
+    if (axil_arready) axil_arvalid <= 1'b0;
+    if (axil_awready) axil_awvalid <= 1'b0;
+    if (axil_wready) axil_wvalid <= 1'b0;
+    apb_penable <= 1'b1;
+    @(posedge clk);
+    apb_first = apb_pready;
+    if (apb_pready && (apb_pslverr || apb_prdata !== 32'h1))
+      fail($sformatf("WEIGHT[0] read in the first cycles after reset: %08h, PSLVERR %0d",
+                     apb_prdata, apb_pslverr));
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+    if (!ar_first) fail("page read not accepted in the first cycle after reset");
+    else pass_check();
+    if (!aw_first || !w_first) fail("page write not accepted in the first cycle after reset");
+    else pass_check();
+    if (!entropy_first) fail("entropy word not taken in the first cycle after reset");
+    else pass_check();
+    if (!apb_first) fail("APB transfer started in the first cycle not completed in two cycles");
+    else pass_check();
+    while (!(read_done && write_done) && waited < 100) begin
+      if (axil_rvalid && axil_rready && !read_done) begin
+        read_done = 1'b1;
+        axil_rready <= 1'b0;
+        if (axil_rresp != 0 || axil_rdata != 1)
+          fail($sformatf("CQ_SIZE read after reset: response %0d data %08h", axil_rresp,
+                         axil_rdata));
+        else pass_check();
+      end
+      if (axil_bvalid && axil_bready && !write_done) begin
+        write_done = 1'b1;
+        axil_bready <= 1'b0;
+        if (axil_bresp != 0)
+          fail($sformatf("IRQ_ENABLE write after reset: response %0d", axil_bresp));
+        else pass_check();
+      end
+      @(posedge clk);
+      if (axil_arvalid && axil_arready) axil_arvalid <= 1'b0;
+      if (axil_awvalid && axil_awready) axil_awvalid <= 1'b0;
+      if (axil_wvalid && axil_wready) axil_wvalid <= 1'b0;
+      waited++;
+    end
+    if (!(read_done && write_done)) fail("page accesses after reset got no response");
+    axil_arvalid <= 1'b0;
+    axil_awvalid <= 1'b0;
+    axil_wvalid <= 1'b0;
+    axil_rready <= 1'b0;
+    axil_bready <= 1'b0;
+
+    // the model and the testbench start over
+    tlm_init(NP, CFG.num_cores, CFG.num_pe, CFG.max_operand_bits);
+    tlm_set_import_computes_n(int'(import_computes_n));
+    tlm_ecc_enable(1);
+    observe_clear();
+    error_ranges.delete();
+    for (int p = 0; p < int'(NP); p++) begin
+      part_active[p] = 1'b0;
+      cq_enabled[p] = 1'b0;
+      next_tag[p] = next_tag[p] + 256;
+    end
+
+    // reset values, the page write of the first cycle excepted
+    apb_expect(REG_CTRL, '1, 0, "CTRL after a write presented in reset");
+    apb_expect(REG_STATUS, '1, 0, "STATUS after reset");
+    apb_expect(REG_ENTROPY_STATUS, '1, 0, "ENTROPY_STATUS after reset");
+    apb_expect(REG_ALARM_CAUSE, '1, 0, "ALARM_CAUSE after reset");
+    apb_expect(REG_PART_RESET_DONE, '1, 0, "PART_RESET_DONE after reset");
+    apb_expect(REG_BASE_QUANTUM, '1, 4096, "BASE_QUANTUM after reset");
+    for (int p = 0; p < int'(NP); p++) begin
+      apb_expect(REG_WEIGHT_BASE + 12'(4 * p), '1, 1, "WEIGHT after reset");
+      apb_expect(REG_QUOTA_BASE + 12'(4 * p), '1, 8, "QUOTA after reset");
+      for (int w = 0; w < 4; w++) begin
+        logic [31:0] window[4];
+        logic [39:0] base;
+        logic [39:0] limit;
+        for (int i = 0; i < 4; i++)
+          apb_read(REG_WINDOW_BASE + 12'(64 * p + 16 * w + 4 * i), window[i]);
+        base = {window[1][7:0], window[0]};
+        limit = {window[3][7:0], window[2]};
+        if (base <= limit && window[3][17:16] != 2'b00)
+          fail($sformatf("window %0d of partition %0d after reset: %010h to %010h, permissions %b",
+                         w, p, base, limit, window[3][17:16]));
+        else pass_check();
+      end
+      read_counter(p, 0, busy);
+      if (busy != 0) fail($sformatf("BUSY of partition %0d is %0d after reset", p, busy));
+      else pass_check();
+    end
+    for (int s = 0; s < 4; s++)
+      apb_expect(REG_KEY_OWNER_BASE + 12'(4 * s), 32'h8000_0180, 0, "KEY_OWNER after reset");
+    page_expect(0, PG_IRQ_ENABLE, '1, 32'h5, "IRQ_ENABLE written in the first cycle");
+    page_expect(0, PG_CTRL, '1, 0, "page CTRL after reset");
+    page_expect(0, PG_SQ_SIZE, '1, 1, "SQ_SIZE after reset");
+    page_expect(0, PG_SQ_TAIL, '1, 0, "SQ_TAIL after reset");
+    page_expect(0, PG_SQ_HEAD, '1, 0, "SQ_HEAD after reset");
+    page_expect(0, PG_CQ_TAIL, '1, 0, "CQ_TAIL after reset");
+    page_expect(0, PG_IRQ_STATUS, '1, 0, "IRQ_STATUS after reset");
+    if (irq !== '0 || alarm !== 1'b0) fail("interrupt or alarm high after reset");
+
+    // the first jobs after the reset
+    apb_write(REG_CTRL, 0);
+    setup_partition(0, 2);
+    if (exact_nonce) begin
+      watchdog_limit = cycle + 64'd30_000_000;
+      stall_limit = 6_000_000;
+      assign_slots(0, 0, SLOTS_PER_PART);
+      void'(ecc_import(0, p256, slot, ecc_key(p256, 0).d));
+      doorbell(0);
+      ecc_wait(20_000_000, "import after the reset");
+      for (int i = 0; i <= nonce_words; i++)
+        tlm_ecc_next_entropy(i, i < nonce_words ? big_e[64*i+:64] : 64'h5352_4701_0000_0001);
+      void'(ecc_sign(0, p256, slot, ecc_hash(p256, 0)));
+      doorbell(0);
+      ecc_wait(20_000_000, "signature after the reset");
+    end
+    entropy_source_on = 1'b1;
+    short_modexp(0, tag);
+    wait_done(200_000, "modexp after the reset");
+    check_pause(0);
+    check_heads(0);
+  endtask
+
+  // PARTITION RESET ALONE
+  // The partition is idle when its reset is written. Its page is then written back to back, each
+  // write with its own SQ_BASE_LO value, and the first write that is accepted must be the one
+  // that the page holds afterwards.
+  task automatic test_part_reset_idle();
+    int tag;
+    int target = 1;
+    int parts = NP > 3 ? 3 : NP;
+    int slot = SLOTS_PER_PART * target;
+    int attempts = 0;
+    longint start;
+    longint first_ok = -1;
+    longint done_seen = -1;
+    logic [31:0] accepted = '0;
+    logic [31:0] data;
+    logic [1:0] resp;
+    key_fixture_t key;
+    load_fixtures();
+    if (keys.size() == 0) return;
+    key = keys[key_index(512, 0)];
+    for (int p = 0; p < parts; p++) setup_partition(p, 4);
+    set_quota(target, 3);
+    apb_write(REG_WEIGHT_BASE + 12'(4 * target), 9);
+    set_window(target, 2, region(target) + OUTSIDE, region(target) + OUTSIDE + 40'hFFF, 1'b1,
+               1'b0);
+    assign_slots(target, slot, SLOTS_PER_PART);
+    import_key(target, key, slot, tag);
+    short_modexp(0, tag);
+    wait_done(1_000_000, "jobs before the reset");
+    short_modexp(target, tag);
+    wait_done(200_000, "job before the reset");
+    if (irq[target] !== 1'b1) fail("irq_o low with a completion pending before the reset");
+
+    // reset of an idle partition
+    apb_write(REG_PART_RESET, 32'(1 << target));
+    #1 presented_at_reset[target] = m_wvalid;
+    in_part_reset[target] = 1'b1;
+    tlm_part_reset(target);
+    part_active[target] = 1'b0;
+    start = longint'(cycle);
+    fork
+      begin
+        while (first_ok < 0 && longint'(cycle) - start < 400_000) begin
+          logic [31:0] value = 32'(attempts + 1) << 6;
+          attempts++;
+          page_access_write(15'(4096 * target + int'(PG_SQ_BASE_LO)), value, resp);
+          if (resp == 2'b00) begin
+            first_ok = longint'(cycle);
+            accepted = value;
+          end else if (resp != 2'b10) fail($sformatf("page write in reset: response %0d", resp));
+        end
+      end
+      begin
+        while (done_seen < 0 && longint'(cycle) - start < 400_000) begin
+          apb_read(REG_PART_RESET_DONE, data);
+          if (data[target]) done_seen = longint'(cycle);
+        end
+      end
+    join
+    if (first_ok < 0 || done_seen < 0) fail("the partition reset never ended");
+    else if (first_ok > done_seen + 8 || done_seen > first_ok + 8)
+      fail($sformatf("page accepted at cycle %0d, PART_RESET_DONE seen at %0d", first_ok,
+                     done_seen));
+    else pass_check();
+    in_part_reset[target] = 1'b0;
+    cq_enabled[target] = 1'b0;
+    observe_part_reset_done(target);
+    page_expect(target, PG_SQ_BASE_LO, '1, accepted, "SQ_BASE_LO of the first accepted write");
+
+    // the page is back at its reset values, and management's tables are kept
+    page_expect(target, PG_CTRL, '1, 0, "CTRL after the partition reset");
+    page_expect(target, PG_SQ_SIZE, '1, 1, "SQ_SIZE after the partition reset");
+    page_expect(target, PG_CQ_SIZE, '1, 1, "CQ_SIZE after the partition reset");
+    page_expect(target, PG_SQ_TAIL, '1, 0, "SQ_TAIL after the partition reset");
+    page_expect(target, PG_SQ_HEAD, '1, 0, "SQ_HEAD after the partition reset");
+    page_expect(target, PG_CQ_HEAD, '1, 0, "CQ_HEAD after the partition reset");
+    page_expect(target, PG_CQ_TAIL, '1, 0, "CQ_TAIL after the partition reset");
+    page_expect(target, PG_STATUS, '1, 0, "STATUS after the partition reset");
+    page_expect(target, PG_IRQ_ENABLE, '1, 0, "IRQ_ENABLE after the partition reset");
+    page_expect(target, PG_IRQ_STATUS, '1, 0, "IRQ_STATUS after the partition reset");
+    page_expect(target, PG_OVF_COUNT, '1, 0, "OVF_COUNT after the partition reset");
+    if (irq[target] !== 1'b0) fail("irq_o high after the partition reset");
+    apb_expect(REG_WEIGHT_BASE + 12'(4 * target), '1, 9, "WEIGHT kept");
+    apb_expect(REG_QUOTA_BASE + 12'(4 * target), '1, 3, "QUOTA kept");
+    apb_expect(REG_WINDOW_BASE + 12'(64 * target + 32 + 12), 32'h3_00FF,
+               32'h1_0000 | 32'(target + 1), "WIN_LIMIT_HI[2] kept");
+    apb_expect(REG_KEY_OWNER_BASE + 12'(4 * slot), 32'h187, 32'h180 | 32'(target),
+               "KEY_OWNER of the record kept");
+    page_expect(0, PG_CTRL, '1, 1, "CTRL of another partition");
+    page_expect(0, PG_SQ_TAIL, '1, 32'(sq_tail[0]), "SQ_TAIL of another partition");
+    apb_write(REG_PART_RESET_DONE, 32'(1 << target));
+    apb_expect(REG_PART_RESET_DONE, 32'hFF, 0, "PART_RESET_DONE cleared");
+
+    // the kept record signs after the partition starts again
+    next_tag[target] += 256;
+    setup_partition(target, 2);
+    crt_sign(target, 512, slot, random_below(key.modulus, 512), tag);
+    short_modexp(0, tag);
+    wait_done(400_000, "jobs after the partition reset");
+    for (int p = 0; p < parts; p++) check_pause(p);
+  endtask
+
+  // RESPONSES HELD ACROSS A PARTITION RESET
+  // The memory holds back the read data or the write responses of one partition, by moving the
+  // ready cycle of each of its queued bursts past the end of the run. It answers in order, so
+  // the other partitions' bursts behind them wait too. A burst issued before the reset completes
+  // on the bus, and the reset must not end until it has.
+  localparam longint HELD = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam int HOLD_CYCLES = 4000;
+  int held_partition = -1;
+  bit held_writes;
+
+  always @(negedge clk) begin
+    if (held_partition >= 0 && !held_writes) begin
+      foreach (read_queue[i])
+        if (owner_of(read_queue[i].addr) == held_partition) read_queue[i].ready_at = HELD;
+    end
+    if (held_partition >= 0 && held_writes) begin
+      foreach (resp_queue[i])
+        if (owner_of(resp_queue[i].addr) == held_partition) resp_queue[i].ready_at = HELD;
+    end
+  end
+
+  function automatic int held_bursts();
+    int count = 0;
+    foreach (read_queue[i]) count += read_queue[i].ready_at == HELD;
+    foreach (resp_queue[i]) count += resp_queue[i].ready_at == HELD;
+    return count;
+  endfunction
+
+  function automatic void release_held();
+    held_partition = -1;
+    foreach (read_queue[i]) if (read_queue[i].ready_at == HELD) read_queue[i].ready_at = cycle;
+    foreach (resp_queue[i]) if (resp_queue[i].ready_at == HELD) resp_queue[i].ready_at = cycle;
+  endfunction
+
+  task automatic test_part_reset_bus(bit writes);
+    int tag;
+    int target = 1;
+    int parts = NP > 3 ? 3 : NP;
+    string kind = writes ? "write response" : "read data";
+    longint start;
+    logic [31:0] data;
+    logic [1:0] resp;
+    bit done_early = 1'b0;
+    load_fixtures();
+    if (keys.size() == 0) return;
+    for (int p = 0; p < parts; p++) setup_partition(p, 4);
+    held_writes = writes;
+    held_partition = target;
+    for (int p = 0; p < parts; p++) begin
+      for (int i = 0; i < 4; i++) short_modexp(p, tag, 0);
+      doorbell(p);
+    end
+    start = longint'(cycle);
+    while (held_bursts() == 0 && longint'(cycle) - start < 400_000) @(posedge clk);
+    if (held_bursts() == 0) begin
+      fail($sformatf("no %s of partition %0d to hold", kind, target));
+      release_held();
+      return;
+    end
+
+    // reset while the burst waits
+    apb_write(REG_PART_RESET, 32'(1 << target));
+    if (verbose)
+      $display("top: cycle %0d partition %0d reset with %0d bursts held", cycle, target,
+               held_bursts());
+    #1 presented_at_reset[target] = m_wvalid;
+    in_part_reset[target] = 1'b1;
+    tlm_part_reset(target);
+    part_active[target] = 1'b0;
+    page_access_read(15'(4096 * target + int'(PG_STATUS)), data, resp);
+    if (resp != 2'b10) fail($sformatf("page of a partition in reset: response %0d", resp));
+    else pass_check();
+    start = longint'(cycle);
+    while (longint'(cycle) - start < HOLD_CYCLES && !done_early) begin
+      apb_read(REG_PART_RESET_DONE, data);
+      done_early = data[target];
+      repeat (100) @(posedge clk);
+    end
+    if (done_early)
+      fail($sformatf("PART_RESET_DONE set while a %s of the partition was still held", kind));
+    else pass_check();
+    release_held();
+
+    start = longint'(cycle);
+    do begin
+      apb_read(REG_PART_RESET_DONE, data);
+      repeat (20) @(posedge clk);
+    end while (!data[target] && longint'(cycle) - start < 400_000);
+    if (!data[target]) fail("PART_RESET_DONE never set");
+    else pass_check();
+    in_part_reset[target] = 1'b0;
+    cq_enabled[target] = 1'b0;
+    observe_part_reset_done(target);
+    apb_write(REG_PART_RESET_DONE, 32'(1 << target));
+    wait_done(1_000_000, "other partitions after the held bursts");
+
+    // fresh jobs of the partition see none of the late data
+    next_tag[target] += 256;
+    setup_partition(target, 4);
+    for (int i = 0; i < 3; i++) short_modexp(target, tag, 0);
+    doorbell(target);
+    wait_done(400_000, "partition after its reset");
+    for (int p = 0; p < parts; p++) check_pause(p);
+  endtask

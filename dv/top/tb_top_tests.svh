@@ -85,6 +85,17 @@
     return value % limit;
   endfunction
 
+  // STALL LIMIT
+  // A job holds its core for up to its charge with no record arriving, which at two PEs is longer
+  // than the base limit for a 1,024-bit exponent. Every builder below raises the stall limit of
+  // wait_done to the model's charge of its job on top of the base, which covers the bus and host.
+  localparam longint unsigned BASE_STALL_LIMIT = 400_000;
+
+  function automatic void cover_stall(int p, int tag);
+    longint unsigned needed = BASE_STALL_LIMIT + tlm_expected_charge(p, tag);
+    if (needed > stall_limit) stall_limit = needed;
+  endfunction
+
   // JOB BUILDERS
   task automatic modexp(int p, int bits, wide_t base, wide_t exponent, int exp_bits,
                         wide_t modulus, output int tag, input bit ring = 1'b1);
@@ -96,6 +107,7 @@
     desc.src[2] = place_wide(p, modulus, bits / 64);
     desc.dst[0] = result_buffer(p, bits / 64);
     tag = queue_desc(p, desc, bits / 64);
+    cover_stall(p, tag);
     if (ring) doorbell(p);
   endtask
 
@@ -106,6 +118,7 @@
     desc.src[0] = place_wide(p, mr.w, mr.bits / 64);
     desc.src[1] = place_wide(p, mr.a, mr.bits / 64);
     tag = queue_desc(p, desc, 0);
+    cover_stall(p, tag);
     if (ring) doorbell(p);
   endtask
 
@@ -137,7 +150,9 @@
     end
     desc.slot = slot;
     desc.src[0] = place_words(p, words, total);
-    submit(p, desc, 0, tag);
+    tag = queue_desc(p, desc, 0);
+    cover_stall(p, tag);
+    doorbell(p);
   endtask
 
   task automatic crt_sign(int p, int bits, int slot, wide_t message, output int tag,
@@ -147,6 +162,7 @@
     desc.src[0] = place_wide(p, message, bits / 64);
     desc.dst[0] = result_buffer(p, bits / 64);
     tag = queue_desc(p, desc, bits / 64);
+    cover_stall(p, tag);
     if (ring) doorbell(p);
   endtask
 
