@@ -511,14 +511,6 @@ static int64_t invert(int m, int bits, int ones) {
          (int64_t)(bits - 1 - ones) * lin(m);
 }
 
-/* early ends at the default build (scrub of 1,025 cycles included), P-256, P-384, P-521 */
-static const int64_t early_end[3][8] = {
-    {1646, 1660, 1674, 1688, 2164, 1987, 1556, 1631},
-    {1896, 1914, 1932, 1950, 2612, 2371, 1768, 1875},
-    {2244, 2268, 2292, 2316, 3285, 2954, 2065, 2214},
-};
-#define DEFAULT_SCRUB 1025
-
 /* program cycles of a P-curve job that runs to its end */
 static int64_t p_curve_program(const ecc_job_t *job, const srg_curve_t *curve) {
   int m = curve->limbs;
@@ -552,7 +544,7 @@ static int64_t p_curve_program(const ecc_job_t *job, const srg_curve_t *curve) {
   }
 }
 
-/* program cycles of the point compares and the verify whose sum is at infinity */
+/* program cycles of the early ends, from the curve setup */
 static int64_t p_curve_early_program(const ecc_job_t *job, const srg_curve_t *curve) {
   int m = curve->limbs;
   int c = 2 * curve->words;
@@ -560,7 +552,20 @@ static int64_t p_curve_early_program(const ecc_job_t *job, const srg_curve_t *cu
   int64_t mask = curve->id == SRG_CURVE_P521 ? 4 * lin(1) + 2 * lmul(1) : 0;
   int64_t setup = 2 * (QINIT_CYCLES + 1) + 2 * product(m) + 5 * constant(m) + 6 * lin(c) +
                   4 * lin(m) + 2;
+  int64_t curve_check = 7 * lin(m) + 6 * product(m) + 2 * modular(m);
   switch (job->end) {
+    case END_R_ZERO:
+    case END_R_HIGH:
+    case END_S_ZERO:
+    case END_S_HIGH: {
+      int k = job->end - END_R_ZERO + 1;
+      return setup + 2 * key_in(c) + (k + 1) * lin(c) + constant(m) + k + 2;
+    }
+    case END_KEY_POINT:
+      return setup + 4 * key_in(c) + 7 * lin(c) + curve_check + constant(m) + 11;
+    case END_PEER_POINT: return setup + 2 * key_in(c) + 2 * lin(c) + curve_check + 7;
+    case END_D_ZERO: return setup + key_in(c) + lin(c) + 4;
+    case END_D_HIGH: return setup + key_in(c) + 3 * lin(c) + constant(m) + 5;
     case END_PEER_X_HIGH: return setup + 2 * key_in(c) + lin(c) + lin(m) + 6;
     case END_PEER_Y_HIGH: return setup + 2 * key_in(c) + 2 * lin(c) + lin(m) + 7;
     case END_KEY_X_HIGH: return setup + 4 * key_in(c) + 6 * lin(c) + lin(m) + constant(m) + 10;
@@ -594,9 +599,8 @@ static int64_t ecc_cost(const ecc_job_t *job) {
   const srg_curve_t *curve = srg_ecc_curve(job->curve);
   if (!curve) return -1;
   if (curve->id == SRG_CURVE_X25519) return x25519_program(job) + 2 + tlm_scrub_cycles();
-  if (job->end >= END_KEY_X_HIGH) return p_curve_early_program(job, curve) + 2 + tlm_scrub_cycles();
   if (job->end != END_FULL && job->end != END_ALL_ZERO)
-    return early_end[curve->id - 1][job->end - END_R_ZERO] - DEFAULT_SCRUB + tlm_scrub_cycles();
+    return p_curve_early_program(job, curve) + 2 + tlm_scrub_cycles();
   return p_curve_program(job, curve) + 2 + tlm_scrub_cycles();
 }
 
