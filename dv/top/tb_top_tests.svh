@@ -91,9 +91,20 @@
   // wait_done to the model's charge of its job on top of the base, which covers the bus and host.
   localparam longint unsigned BASE_STALL_LIMIT = 400_000;
 
+  longint unsigned queued_charge = 0;
+
   function automatic void cover_stall(int p, int tag);
     longint unsigned needed = BASE_STALL_LIMIT + tlm_expected_charge(p, tag);
     if (needed > stall_limit) stall_limit = needed;
+    queued_charge += tlm_expected_charge(p, tag);
+  endfunction
+
+  // The charges queued since the last call, run one after another, bound a whole wait on any
+  // build. The test's own figure stays the lower bound.
+  function automatic longint unsigned work_limit(longint unsigned floor);
+    longint unsigned needed = BASE_STALL_LIMIT + queued_charge;
+    queued_charge = 0;
+    return needed > floor ? needed : floor;
   endfunction
 
   // JOB BUILDERS
@@ -376,7 +387,7 @@
       modexp(1, 1024, random_below(long_key.modulus, 1024), long_key.d, 1024, long_key.modulus,
              tag);
     end
-    wait_done(3_000_000, "public operations");
+    wait_done(work_limit(3_000_000), "public operations");
     for (int p = 0; p < parts; p++) begin
       check_heads(p);
       check_pause(p);
@@ -399,7 +410,7 @@
       import_key(p, keys[key_index(512, p % 2)], SLOTS_PER_PART * p, tag);
       import_key(p, keys[key_index(1024, p % 2)], SLOTS_PER_PART * p + 16, tag);
     end
-    wait_done(2_000_000, "imports");
+    wait_done(work_limit(2_000_000), "imports");
     for (int p = 0; p < parts; p++) begin
       logic [31:0] owner;
       apb_read(REG_KEY_OWNER_BASE + 12'(4 * SLOTS_PER_PART * p), owner);
@@ -429,7 +440,7 @@
       crt_sign(p, 1024, SLOTS_PER_PART * p + 16, long_key.p_multiple, tag, 0);
       doorbell(p);
     end
-    wait_done(4_000_000, "signatures");
+    wait_done(work_limit(4_000_000), "signatures");
 
     // a key that fails validation leaves no record
     import_key(0, keys[key_index(512, 1)], 40, tag, 1'b1);
