@@ -48,7 +48,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
        counters checked and the charge, CRT-reset and known-nonce tests
        (``test-top-ecc-full`` adds P-384, P-521 and many X25519 jobs)
    * - ``test-top-sweep``
-     - a small RSA-512 set on every shipped build, so that every parameter is tested at both
+     - RSA at 512 and 1,024 bits, the reset tests, P-256 signatures and verification, X25519 and
+       a P-256 key generation on every shipped build, so that every parameter is tested at both
        ends of its range (outside CI)
    * - ``perf-sign``, ``perf-fair``, ``perf-flood``
      - the performance and fairness targets on the default build (outside CI)
@@ -73,6 +74,49 @@ The testbench also checks on the observation points:
 
 Each build is selected in the testbench with ``TB_BUILD_CFG``, set to the name of the build's
 constant in the build table of the Makefile.
+
+A wait for records ends with a failure when no record arrives for its stall limit. A job can hold
+its core for its whole charge without a record, so the limit is 400,000 cycles for the bus and
+host plus the longest charge the model gives for a job queued so far. The waits of the 1,024-bit
+tests also allow the sum of the charges queued, which the one-core, two-PE build needs.
+
+Resets
+------
+
+The reset tests follow the specification's reset rules. Each reset is applied alone and in
+mid-traffic, and each port is used in the first cycle after the reset ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``reset_idle``
+     - global reset of an idle, fully configured block while the APB, page and entropy ports
+       present transfers and the AXI4 manager sees every ready high. Nothing may be taken in
+       reset. In the first cycle after it, the page read and write and the entropy word must be
+       taken and an APB setup phase must complete in the next. Every register then holds its
+       reset value. On the one-core build the first word is an import's blinding word, and the
+       signature that follows is predicted exactly from the next words.
+   * - ``global_reset``
+     - global reset while jobs run on two partitions, with the same first-cycle accesses
+   * - ``part_reset_idle``
+     - reset of an idle partition, with page writes back to back until one is accepted, which
+       must be the value the page then holds. The page returns to its reset values, while the
+       weight, quota, windows and key record are kept and the record signs afterwards.
+   * - ``part_reset``, ``part_reset_crt``
+     - partition reset with a result burst stopped after its first beat, with and without two
+       signatures on the cores
+   * - ``part_reset_read``, ``part_reset_write``
+     - partition reset while the read data or the write response of one of its bursts is held
+       by the memory. ``PART_RESET_DONE`` must stay clear for the 4,000 cycles of the hold, and
+       the partition's next jobs must be unaffected by the late data.
+   * - ``reset_access``
+     - page reads back to back through a partition reset in mid-traffic, the first accepted one
+       within eight cycles of ``PART_RESET_DONE``
+   * - ``reset_crt_in_flight``
+     - partition reset while both halves of a signature run and a record write is on the bus
 
 Performance runs
 ----------------

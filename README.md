@@ -178,8 +178,11 @@ cycles (`make test-divstep`).
   reasonable time), and the cover point `quota_reached` is not hit. The units measured give 94.2%
   of lines and 96.5% of branches.
 - The performance runs use the simulator, because Verilator's build of the default configuration
-  takes longer than the runs. The 1,024-bit `public` and `crt` tests exceed the testbench's stall
-  limit at two PEs, so the sweep leaves them out.
+  takes longer than the runs.
+- On the builds with eight partitions (`half_bits`, `two_pe`) the staging assertion `a_room` of the
+  queue manager fails for hundreds of cycles while partition 0 has 16 P-256 verify jobs queued
+  with a quota of 8 (`test-top-half_bits-ecc_verify_p256`, `test-top-two_pe-ecc_verify_p256`).
+  Every record and result of the test is still correct.
 - `srg_qmgr_writer.sv`, `srg_sched.sv` and `srg_keygen_exec.sv` have more than 600 lines of logic
   and are not yet split.
 - After a zeroization, a later zeroization refused for its range leaves a stale flag for one
