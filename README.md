@@ -179,10 +179,11 @@ cycles (`make test-divstep`).
   of lines and 96.5% of branches.
 - The performance runs use the simulator, because Verilator's build of the default configuration
   takes longer than the runs.
-- On the builds with eight partitions (`half_bits`, `two_pe`) the staging assertion `a_room` of the
-  queue manager fails for hundreds of cycles while partition 0 has 16 P-256 verify jobs queued
-  with a quota of 8 (`test-top-half_bits-ecc_verify_p256`, `test-top-two_pe-ecc_verify_p256`).
-  Every record and result of the test is still correct.
+- On every build with eight partitions (the default, `half_bits` and `two_pe`) the staging
+  assertion `a_room` of the queue manager fails for hundreds of cycles while partition 0 has 16
+  P-256 verify jobs queued with a quota of 8 (`test-top-default-ecc_verify_p256` and the same test
+  of the two other builds in `make test-top-sweep`). Every record and result of the test is still
+  correct.
 - `srg_qmgr_writer.sv`, `srg_sched.sv` and `srg_keygen_exec.sv` have more than 600 lines of logic
   and are not yet split.
 - After a zeroization, a later zeroization refused for its range leaves a stale flag for one
