@@ -403,9 +403,10 @@
   endtask
 
   // GLOBAL RESET ALONE
-  // Every input port presents a transfer while rst_ni is low and keeps it into the first cycle
-  // after, so each one must be taken in that cycle and none before. The AXI4 manager sees every
-  // ready high throughout. On the one-core build the entropy word taken in the first cycle is the
+  // The page and entropy ports present a transfer while rst_ni is low and keep it into the first
+  // cycle after, so each must be taken in that cycle and none before. The APB presents an access
+  // phase in reset and a new transfer from the first cycle. The AXI4 manager sees every ready
+  // high throughout. On the one-core build the entropy word taken in the first cycle is the
   // blinding word of an import, and the signature after it is predicted from the words that
   // follow, so a lost or repeated first word changes r and s.
   task automatic test_reset_idle();
@@ -425,12 +426,9 @@
     bit write_done = 1'b0;
     int waited = 0;
     longint busy;
-    key_fixture_t key;
-    logic [31:0] data;
     load_fixtures();
     load_ecc_fixtures();
     if (keys.size() == 0) return;
-    key = keys[key_index(512, 0)];
 
     // state away from the reset values
     setup_partition(0, 3);
