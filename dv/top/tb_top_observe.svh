@@ -120,11 +120,11 @@
       fail($sformatf("core %0d: partition %0d job %0d reports %0d cycles, held %0d", c, p,
                      info.job_id, info.used, held));
     busy_total[p] += held;
-    if (info.aborted) begin
-      aborted_total[p] += held;
-      abort_cycle[c] = longint'(cycle);
+    if (info.aborted) abort_cycle[c] = longint'(cycle);
+    if (!core_jobs.exists(key) || !core_jobs[key].open) begin
+      if (info.aborted) aborted_total[p] += held;
+      return;
     end
-    if (!core_jobs.exists(key) || !core_jobs[key].open) return;
     core_jobs[key].runs_ended++;
     core_jobs[key].held += held;
     core_jobs[key].aborted |= info.aborted;
@@ -134,7 +134,9 @@
         (core_jobs[key].opcode != OP_RSA_CRT_SIGN || core_jobs[key].second_ended ||
          core_jobs[key].ended_early || core_jobs[key].aborted)) begin
       core_jobs[key].open = 1'b0;
-      if (!core_jobs[key].aborted)
+      // An aborted job keeps every cycle it held, those of a half that ended before the reset too.
+      if (core_jobs[key].aborted) aborted_total[p] += core_jobs[key].held;
+      else
         finished[p].push_back('{core_jobs[key].opcode, core_jobs[key].held,
                                 core_jobs[key].runs_started});
     end

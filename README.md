@@ -184,10 +184,6 @@ cycles (`make test-divstep`).
   P-256 verify jobs queued with a quota of 8 (`test-top-default-ecc_verify_p256` and the same test
   of the two other builds in `make test-top-sweep`). Every record and result of the test is still
   correct.
-- `test-top-default-part_reset_crt` (in `make test-top-full`) fails its end-of-test counter check.
-  `BUSY` equals the cores' holds, but the testbench's sum of records and aborted runs misses
-  20,363 cycles, the cost of a 512-bit first half. This points to a signature whose second half
-  was aborted by the reset, of which the testbench counts only the aborted run.
 - `srg_qmgr_writer.sv`, `srg_sched.sv` and `srg_keygen_exec.sv` have more than 600 lines of logic
   and are not yet split.
 - After a zeroization, a later zeroization refused for its range leaves a stale flag for one
