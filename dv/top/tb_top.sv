@@ -425,6 +425,22 @@ module tb_top;
       fork
         test_reset_access();
       join
+      "reset_idle":
+      fork
+        test_reset_idle();
+      join
+      "part_reset_idle":
+      fork
+        test_part_reset_idle();
+      join
+      "part_reset_read":
+      fork
+        test_part_reset_bus(1'b0);
+      join
+      "part_reset_write":
+      fork
+        test_part_reset_bus(1'b1);
+      join
       "charges":
       fork
         test_charges();

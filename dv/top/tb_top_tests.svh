@@ -85,6 +85,28 @@
     return value % limit;
   endfunction
 
+  // STALL LIMIT
+  // A job holds its core for up to its charge with no record arriving, which at two PEs is longer
+  // than the base limit for a 1,024-bit exponent. Every builder below raises the stall limit of
+  // wait_done to the model's charge of its job on top of the base, which covers the bus and host.
+  localparam longint unsigned BASE_STALL_LIMIT = 400_000;
+
+  longint unsigned queued_charge = 0;
+
+  function automatic void cover_stall(int p, int tag);
+    longint unsigned needed = BASE_STALL_LIMIT + tlm_expected_charge(p, tag);
+    if (needed > stall_limit) stall_limit = needed;
+    queued_charge += tlm_expected_charge(p, tag);
+  endfunction
+
+  // The charges queued since the last call, run one after another, bound a whole wait on any
+  // build. The test's own figure stays the lower bound.
+  function automatic longint unsigned work_limit(longint unsigned floor);
+    longint unsigned needed = BASE_STALL_LIMIT + queued_charge;
+    queued_charge = 0;
+    return needed > floor ? needed : floor;
+  endfunction
+
   // JOB BUILDERS
   task automatic modexp(int p, int bits, wide_t base, wide_t exponent, int exp_bits,
                         wide_t modulus, output int tag, input bit ring = 1'b1);
@@ -96,6 +118,7 @@
     desc.src[2] = place_wide(p, modulus, bits / 64);
     desc.dst[0] = result_buffer(p, bits / 64);
     tag = queue_desc(p, desc, bits / 64);
+    cover_stall(p, tag);
     if (ring) doorbell(p);
   endtask
 
@@ -106,6 +129,7 @@
     desc.src[0] = place_wide(p, mr.w, mr.bits / 64);
     desc.src[1] = place_wide(p, mr.a, mr.bits / 64);
     tag = queue_desc(p, desc, 0);
+    cover_stall(p, tag);
     if (ring) doorbell(p);
   endtask
 
@@ -137,7 +161,9 @@
     end
     desc.slot = slot;
     desc.src[0] = place_words(p, words, total);
-    submit(p, desc, 0, tag);
+    tag = queue_desc(p, desc, 0);
+    cover_stall(p, tag);
+    doorbell(p);
   endtask
 
   task automatic crt_sign(int p, int bits, int slot, wide_t message, output int tag,
@@ -147,6 +173,7 @@
     desc.src[0] = place_wide(p, message, bits / 64);
     desc.dst[0] = result_buffer(p, bits / 64);
     tag = queue_desc(p, desc, bits / 64);
+    cover_stall(p, tag);
     if (ring) doorbell(p);
   endtask
 
@@ -360,7 +387,7 @@
       modexp(1, 1024, random_below(long_key.modulus, 1024), long_key.d, 1024, long_key.modulus,
              tag);
     end
-    wait_done(3_000_000, "public operations");
+    wait_done(work_limit(3_000_000), "public operations");
     for (int p = 0; p < parts; p++) begin
       check_heads(p);
       check_pause(p);
@@ -383,7 +410,7 @@
       import_key(p, keys[key_index(512, p % 2)], SLOTS_PER_PART * p, tag);
       import_key(p, keys[key_index(1024, p % 2)], SLOTS_PER_PART * p + 16, tag);
     end
-    wait_done(2_000_000, "imports");
+    wait_done(work_limit(2_000_000), "imports");
     for (int p = 0; p < parts; p++) begin
       logic [31:0] owner;
       apb_read(REG_KEY_OWNER_BASE + 12'(4 * SLOTS_PER_PART * p), owner);
@@ -413,7 +440,7 @@
       crt_sign(p, 1024, SLOTS_PER_PART * p + 16, long_key.p_multiple, tag, 0);
       doorbell(p);
     end
-    wait_done(4_000_000, "signatures");
+    wait_done(work_limit(4_000_000), "signatures");
 
     // a key that fails validation leaves no record
     import_key(0, keys[key_index(512, 1)], 40, tag, 1'b1);
