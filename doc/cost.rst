@@ -489,18 +489,26 @@ and the programs add
                  + 39 lin(m) + 13 constant + 6 modular + 2 mask + invert(L, ones_n) + common
    ECDH          18 product + 3 in(c) + out(c) + 19 + 5 lin(c) + 25 lin(m) + 7 constant
                  + 4 modular + common
-   ECC_IMPORT    18 product + in(c) + keyout(16) + 3 keyout(c) + 23 + 9 lin(c) + 26 lin(m)
-                 + 2 lin(1) + lin(16) + 10 constant + 4 modular + common
-   OP_KG_ECC_PUBLIC  as ECC_IMPORT with 2 keyout(c) + 2 out(c) in place of 3 keyout(c)
+   ECC_IMPORT    18 product + in(c) + keyout(16) + 3 keyout(c) + 24 + 9 lin(c) + 26 lin(m)
+                 + 2 lin(1) + lin(16) + 10 constant + 4 modular + keyout(pad(c))
+                 + keyout(pad(2 c)) + common
+   OP_KG_ECC_PUBLIC  as ECC_IMPORT with 2 keyout(c) + 2 out(c) in place of
+                 3 keyout(c) + keyout(pad(c))
 
-with ``w'`` = ceil((L + 64) / 64). For X25519, with all sizes at m = 8:
+with ``w'`` = ceil((L + 64) / 64) and pad(s) = 16 ceil(s / 16) - s, the zeros written after a
+record field of s words up to the end of its last slot. The zeros come from a register that the
+setup cleared, in one transfer after d and one after the public point. The point of P-256 fills
+its slot, so its padding transfer is skipped and keyout(pad(2 c)) counts as zero there. For X25519,
+with all sizes at m = 8:
 
 .. code-block:: text
 
    base          7 product + QINIT_CYCLES + 1 + out(8) + in(8) + 17 lin(8) + 3 constant + ladder
    X25519        base + in(8) + out(8) + 11 + 11 lin(1) + 3 lmul(1)
-   ECC_IMPORT    base + 14 + lin(8) + 25 lin(1) + 5 lmul(1) + lin(16) + keyout(16) + 2 keyout(8)
-   OP_KG_ECC_PUBLIC  as ECC_IMPORT with out(8) in place of one keyout(8)
+   ECC_IMPORT    base + 14 + lin(8) + 25 lin(1) + 5 lmul(1) + lin(16) + keyout(16) + 4 keyout(8)
+   OP_KG_ECC_PUBLIC  as ECC_IMPORT with out(8) in place of two keyout(8)
+
+The four transfers of eight words are d, its padding, u and its padding.
 
 ``ECDSA_VERIFY`` with ``z`` nonzero digits of (u1, u2) over its L bits uses
 
@@ -611,26 +619,26 @@ above, which the word-level program model of ``make check-programs`` reproduces 
    * - P-256
      - 890,124
      - 868,628
-     - 868,946
-     - 868,939
+     - 868,978
+     - 868,940
      -
    * - P-384
      - 1,752,968
      - 1,706,638
-     - 1,707,054
-     - 1,707,045
+     - 1,707,107
+     - 1,707,077
      -
    * - P-521
      - 3,314,999
      - 3,219,027
-     - 3,219,571
-     - 3,219,559
+     - 3,219,659
+     - 3,219,601
      -
    * - X25519
      -
      -
-     - 212,849
-     - 212,830
+     - 212,911
+     - 212,861
      - 212,639
 
 .. list-table:: ``ECDSA_VERIFY``

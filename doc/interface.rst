@@ -569,7 +569,9 @@ An ECC record is a header slot (word 0: bits 7:0 type, 2 for P-256, 3 for P-384,
 4 for P-521 and 5 for X25519, bits 23:8 the curve size in bits; word 1: record length in slots)
 followed by the private scalar d and the public point (x then y back to back, or u for X25519),
 each field starting on a slot boundary. The record is 3 slots for P-256 and X25519, 4 for P-384
-and 6 for P-521.
+and 6 for P-521. An import writes every word of the record, and the words of a slot after the
+value of its field are zero, so no word of an earlier key stays in the slots. A key generation
+writes the public point and the header the same way.
 
 ECC operations
 ~~~~~~~~~~~~~~

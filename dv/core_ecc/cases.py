@@ -113,21 +113,56 @@ def out_words(values, w):
 
 
 def public_writes(curve, d, qx, qy, imported):
+    """Record words an import or a key-generation public key writes. Every field is written to
+    the end of its last slot, with zeros after the value."""
     c = ref.curve(curve)
     w = c['host']
+    slots = {'P256': 3, 'P384': 4, 'P521': 6, 'X25519': 3}[curve]
     writes = {}
     if imported:
+        writes.update({i: 0 for i in range(8, c['key_q'])})
         writes.update(record_of(curve, d))
+    writes.update({i: 0 for i in range(c['key_q'], 8 * slots)})
     for i, v in enumerate(ref.words(qx, w)):
         writes[c['key_q'] + i] = v
     if qy is not None:
         for i, v in enumerate(ref.words(qy, w)):
             writes[c['key_q'] + w + i] = v
-    slots = {'P256': 3, 'P384': 4, 'P521': 6, 'X25519': 3}[curve]
     writes.update({i: 0 for i in range(8)})
     writes[0] = c['kind'] | (c['bits'] << 8)
     writes[1] = slots
     return writes
+
+
+def old_record_cases(out, curve, rng):
+    """An import and a key-generation public key over slots that still hold another key's
+    words. Every word the job owns must come back as the new key or as zero."""
+    c = ref.curve(curve)
+    w = c['host']
+    slots = {'P256': 3, 'P384': 4, 'P521': 6, 'X25519': 3}[curve]
+    pattern = {i: 0xa5a5_0000_0000_5a5a | (i << 16) for i in range(8 * slots)}
+    if curve == 'X25519':
+        scalar = rng.getrandbits(256)
+        d, qx, qy = ref.clamp(scalar), ref.x25519_public(scalar), None
+        stage = ref.words(scalar, 4)
+        entropy = [rng.getrandbits(64) for _ in range(4)]
+        out_point = out_words((qx,), 4)
+    else:
+        d = rng.randrange(1, c['n'])
+        qx, qy = ref.public_point(curve, d)
+        stage = ref.words(d, w)
+        entropy = [rng.getrandbits(64)]
+        out_point = out_words((qx, qy), w)
+    writes = public_writes(curve, d, qx, qy, True)
+    if sorted(writes) != list(range(8 * slots)):
+        sys.exit(f'cases: {curve} import over an old record leaves words unwritten')
+    out.job(f'{curve} import over an old record', 'ECC_IMPORT', curve, stage=stage, key=pattern,
+            entropy=entropy, key_writes=writes, private=True)
+    record = dict(pattern)
+    record.update(record_of(curve, d))
+    out.job(f'{curve} keygen public over an old record', 'KG_ECC_PUBLIC', curve, key=record,
+            entropy=entropy, out=out_point, key_writes=public_writes(curve, d, qx, qy, False),
+            private=True)
 
 
 def p_cases(out, curve, rng, count):
@@ -346,11 +381,14 @@ def main():
     if args.set == 'ci':
         p_cases(out, 'P256', rng, 1)
         x_cases(out, rng, 4)
+        for curve in ('P256', 'X25519'):
+            old_record_cases(out, curve, rng)
         private_runs(out, 'P256', rng, args.private)
         private_runs(out, 'X25519', rng, args.private)
     else:
         for curve in ('P384', 'P521'):
             p_cases(out, curve, rng, 1)
+            old_record_cases(out, curve, rng)
         for curve in ('P256', 'X25519', 'P384', 'P521'):
             private_runs(out, curve, rng, args.private)
     with open(args.out, 'w') as handle:

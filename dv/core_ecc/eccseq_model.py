@@ -58,6 +58,11 @@ class Curve:
         self.L = data['order_bits']
         self.nonce_words = (self.L + 64 + 63) // 64
         self.key_q = 8 * (1 + (data['host'] + 7) // 8)
+        # zeros that fill the slots of d and of the public point (u alone for X25519)
+        coordinates = 1 if name == 'X25519' else 2
+        point_host = coordinates * data['host']
+        self.d_pad = 2 * (8 * ((data['host'] + 7) // 8) - data['host'])
+        self.q_pad = 2 * (8 * ((point_host + 7) // 8) - point_host)
         self.slots = 1 + (data['host'] + 7) // 8 + (2 * data['host'] + 7) // 8 \
             if name != 'X25519' else 3
         self.header = data['kind'] | (data['bits'] << 8)
@@ -137,7 +142,7 @@ class Machine:
         c = self.curve
         return {'SZ_M': c.m, 'SZ_H2': 2 * c.host, 'SZ_BL': c.m + 2, 'SZ_E': 2 * c.nonce_words,
                 'SZ_HI': 2 * c.nonce_words - c.m, 'SZ_TWO': 2, 'SZ_ONE': 1, 'SZ_SLOT': 16,
-                'SZ_HOLD': 2 * c.host - 1}[name]
+                'SZ_HOLD': 2 * c.host - 1, 'SZ_DPAD': c.d_pad, 'SZ_QPAD': c.q_pad}[name]
 
     def offset(self, value):
         return self.curve.m if value == 'M' else value
@@ -368,7 +373,8 @@ class Machine:
                 'J_NOT_LESS': not self.less, 'J_BIT_ZERO': self.bit == 0,
                 'J_DIGIT_ZERO': self.digit == 0, 'J_HELD': self.fault or self.retry,
                 'J_NOT_P521': c.name != 'P521', 'J_X25519': c.name == 'X25519',
-                'J_KEYGEN': self.keygen, 'J_NOT_KEYGEN': not self.keygen}[cond]
+                'J_KEYGEN': self.keygen, 'J_NOT_KEYGEN': not self.keygen,
+                'J_NO_QPAD': c.q_pad == 0}[cond]
 
     def run(self, entry):
         pc = self.prog.labels[entry]

@@ -490,6 +490,9 @@ static int64_t key_out(int words) { return 5 * (words / 2) + 11; }
 static int64_t out(int words) { return words + 4; }
 static int64_t constant(int m) { return 6 * m; }
 
+/* zeros written after a record field of words 32-bit words, up to the end of its last slot */
+static int field_pad(int words) { return (words + 15) / 16 * 16 - words; }
+
 #define QINIT_CYCLES 12
 
 static int ones_below_top(const uint32_t *value) {
@@ -541,8 +544,9 @@ static int64_t p_curve_program(const ecc_job_t *job, const srg_curve_t *curve) {
       return 18 * product(m) + 3 * key_in(c) + out(c) + 19 + 5 * lin(c) + 25 * lin(m) +
              7 * constant(m) + 4 * modular(m) + common;
     case OP_ECC_IMPORT:
-      return 18 * product(m) + key_in(c) + key_out(16) + 3 * key_out(c) + 23 + 9 * lin(c) +
-             26 * lin(m) + 2 * lin(1) + lin(16) + 10 * constant(m) + 4 * modular(m) + common;
+      return 18 * product(m) + key_in(c) + key_out(16) + 3 * key_out(c) + 24 + 9 * lin(c) +
+             26 * lin(m) + 2 * lin(1) + lin(16) + 10 * constant(m) + 4 * modular(m) +
+             key_out(field_pad(c)) + (field_pad(2 * c) ? key_out(field_pad(2 * c)) : 0) + common;
     default:
       return 47 * product(m) + 2 * (QINIT_CYCLES + 1) + 5 * key_in(c) + 31 + 17 * lin(c) +
              75 * lin(m) + 13 * constant(m) + 35 * modular(m) + mask +
@@ -583,7 +587,7 @@ static int64_t x25519_program(const ecc_job_t *job) {
                  3 * constant(m) + ladder;
   if (job->opcode == OP_ECC_IMPORT)
     return base + 14 + lin(8) + 25 * lin(1) + 5 * lmul(1) + lin(16) + key_out(16) +
-           2 * key_out(8);
+           4 * key_out(8);
   return base + key_in(8) + out(8) + 11 + 11 * lin(1) + 3 * lmul(1) -
          (job->end == END_ALL_ZERO ? out(8) : 0);
 }

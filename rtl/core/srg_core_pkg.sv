@@ -547,6 +547,17 @@ package srg_core_pkg;
   endfunction
 
   // the program of a P curve operation up to its end step
+  // zeros after a record field of words 32-bit words, up to the end of its last slot
+  function automatic int unsigned ecc_field_pad(int unsigned words);
+    return (((words + 2 * SLOT_WORDS - 1) >> $clog2(2 * SLOT_WORDS)) << $clog2(2 * SLOT_WORDS)) -
+        words;
+  endfunction
+
+  // the padding transfer of a public point, skipped when the point fills its slots
+  function automatic int unsigned ecc_point_pad(int unsigned coord);
+    return (ecc_field_pad(2 * coord) == 0) ? 0 : ecc_xfer(XFER_KEY_OUT, ecc_field_pad(2 * coord));
+  endfunction
+
   function automatic int unsigned ecc_p_program(int unsigned num_pe, opcode_e opcode,
                                                 int unsigned n);
     int unsigned m, coord, nonce, product, modular, common, cycles;
@@ -572,9 +583,10 @@ package srg_core_pkg;
       default: begin
         cycles = 18 * product + ecc_xfer(XFER_KEY_IN, coord) + ecc_xfer(XFER_KEY_OUT, 16);
         cycles += 23 + 9 * ecc_lin(coord) + 26 * ecc_lin(m) + 2 * ecc_lin(1) + ecc_lin(16);
-        cycles += 60 * m + 4 * modular;
+        cycles += 60 * m + 4 * modular + ecc_point_pad(coord) + 1;
         if (opcode == OP_ECC_IMPORT) begin
-          cycles += 3 * ecc_xfer(XFER_KEY_OUT, coord);
+          cycles += 3 * ecc_xfer(XFER_KEY_OUT, coord) +
+              ecc_xfer(XFER_KEY_OUT, ecc_field_pad(coord));
         end else begin
           cycles += 2 * ecc_xfer(XFER_KEY_OUT, coord) + 2 * ecc_xfer(XFER_OUT, coord);
         end
@@ -609,9 +621,9 @@ package srg_core_pkg;
       end
       default: begin
         cycles += 14 + ecc_lin(8) + 25 * ecc_lin(1) + 5 * ecc_lmul(1) + ecc_lin(16);
-        cycles += ecc_xfer(XFER_KEY_OUT, 16) + ecc_xfer(XFER_KEY_OUT, 8);
+        cycles += ecc_xfer(XFER_KEY_OUT, 16) + 2 * ecc_xfer(XFER_KEY_OUT, 8);
         if (opcode == OP_ECC_IMPORT) begin
-          cycles += ecc_xfer(XFER_KEY_OUT, 8);
+          cycles += 2 * ecc_xfer(XFER_KEY_OUT, 8);
         end else begin
           cycles += ecc_xfer(XFER_OUT, 8);
         end

@@ -126,6 +126,8 @@ module srg_eccseq
       EZ_ONE: op_words = words_t'(1);
       EZ_SLOT: op_words = words_t'(2 * SLOT_WORDS);
       EZ_HOLD: op_words = host_coord - words_t'(1);
+      EZ_DPAD: op_words = sizes_q.d_pad;
+      EZ_QPAD: op_words = sizes_q.q_pad;
       default: op_words = sizes_q.m;
     endcase
   end
@@ -338,6 +340,7 @@ module srg_eccseq
       EJ_X25519: jump_taken = curve_q == CURVE_X25519;
       EJ_KEYGEN: jump_taken = keygen_q;
       EJ_NOT_KEYGEN: jump_taken = !keygen_q;
+      EJ_NO_QPAD: jump_taken = sizes_q.q_pad == '0;
       default: jump_taken = 1'b0;
     endcase
   end

@@ -50,7 +50,9 @@ package srg_eccseq_pkg;
     EZ_TWO  = 4'd5,
     EZ_ONE  = 4'd6,
     EZ_SLOT = 4'd7,
-    EZ_HOLD = 4'd8   // ALU copy as long as a coordinate transfer to the output slot
+    EZ_HOLD = 4'd8,  // ALU copy as long as a coordinate transfer to the output slot
+    EZ_DPAD = 4'd9,  // zeros after d up to the end of its slots
+    EZ_QPAD = 4'd10  // zeros after the public point up to the end of its slots
   } esize_e;
 
   // BIT READS
@@ -88,7 +90,8 @@ package srg_eccseq_pkg;
     EJ_NOT_P521   = 4'd8,
     EJ_X25519     = 4'd9,
     EJ_KEYGEN     = 4'd10,
-    EJ_NOT_KEYGEN = 4'd11
+    EJ_NOT_KEYGEN = 4'd11,
+    EJ_NO_QPAD    = 4'd12   // the public point fills its slots
   } ejump_e;
 
   // END CODES
@@ -139,6 +142,8 @@ package srg_eccseq_pkg;
     logic [EPOS_W-1:0] field_bits;
     logic [3:0]        nonce_words;  // ceil((L + 64) / 64)
     logic [4:0]        key_q;        // record offset of the public point, host words
+    words_t            d_pad;        // 32-bit words after d in its slots
+    words_t            q_pad;        // 32-bit words after the public point in its slots
     logic [2:0]        slots;
     key_kind_e         kind;
   } curve_sizes_t;
@@ -154,6 +159,8 @@ package srg_eccseq_pkg;
           field_bits: 384,
           nonce_words: 7,
           key_q: 16,
+          d_pad: 4,
+          q_pad: 8,
           slots: 4,
           kind: KEY_KIND_P384
       };
@@ -165,6 +172,8 @@ package srg_eccseq_pkg;
           field_bits: 521,
           nonce_words: 10,
           key_q: 24,
+          d_pad: 14,
+          q_pad: 12,
           slots: 6,
           kind: KEY_KIND_P521
       };
@@ -176,6 +185,8 @@ package srg_eccseq_pkg;
           field_bits: 255,
           nonce_words: 5,
           key_q: 16,
+          d_pad: 8,
+          q_pad: 8,
           slots: 3,
           kind: KEY_KIND_X25519
       };
@@ -187,6 +198,8 @@ package srg_eccseq_pkg;
           field_bits: 256,
           nonce_words: 5,
           key_q: 16,
+          d_pad: 8,
+          q_pad: 0,
           slots: 3,
           kind: KEY_KIND_P256
       };

@@ -34,25 +34,26 @@ module srg_eccseq_rom
   localparam epc_t PC_SIGN_HOLD = 10'd278;
   localparam epc_t PC_ECDH_RUN = 10'd281;
   localparam epc_t PC_PUBLIC = 10'd300;
-  localparam epc_t PC_PUBLIC_POINT = 10'd325;
-  localparam epc_t PC_HEADER = 10'd330;
-  localparam epc_t PC_VERIFY = 10'd335;
-  localparam epc_t PC_VERIFY_HASH = 10'd445;
-  localparam epc_t PC_VERIFY_BIT = 10'd460;
-  localparam epc_t PC_VERIFY_NEXT = 10'd573;
-  localparam epc_t PC_X_SETUP = 10'd584;
-  localparam epc_t PC_LADDER = 10'd596;
-  localparam epc_t PC_LADDER_BIT = 10'd623;
-  localparam epc_t PC_X_RUN = 10'd665;
-  localparam epc_t PC_X_IMPORT = 10'd671;
-  localparam epc_t PC_X_KEYGEN = 10'd674;
-  localparam epc_t PC_X_PUBLIC = 10'd676;
-  localparam epc_t PC_X_PUBLIC_POINT = 10'd695;
-  localparam epc_t PC_END_CHECKED = 10'd699;
-  localparam epc_t PC_END_POINT = 10'd700;
-  localparam epc_t PC_END_KEY = 10'd701;
-  localparam epc_t PC_END_SIG = 10'd702;
-  localparam epc_t PC_END_FAULT = 10'd703;
+  localparam epc_t PC_PUBLIC_POINT = 10'd326;
+  localparam epc_t PC_PUBLIC_PADDED = 10'd330;
+  localparam epc_t PC_HEADER = 10'd333;
+  localparam epc_t PC_VERIFY = 10'd338;
+  localparam epc_t PC_VERIFY_HASH = 10'd448;
+  localparam epc_t PC_VERIFY_BIT = 10'd463;
+  localparam epc_t PC_VERIFY_NEXT = 10'd576;
+  localparam epc_t PC_X_SETUP = 10'd587;
+  localparam epc_t PC_LADDER = 10'd599;
+  localparam epc_t PC_LADDER_BIT = 10'd626;
+  localparam epc_t PC_X_RUN = 10'd668;
+  localparam epc_t PC_X_IMPORT = 10'd674;
+  localparam epc_t PC_X_KEYGEN = 10'd677;
+  localparam epc_t PC_X_PUBLIC = 10'd679;
+  localparam epc_t PC_X_PUBLIC_POINT = 10'd699;
+  localparam epc_t PC_END_CHECKED = 10'd704;
+  localparam epc_t PC_END_POINT = 10'd705;
+  localparam epc_t PC_END_KEY = 10'd706;
+  localparam epc_t PC_END_SIG = 10'd707;
+  localparam epc_t PC_END_FAULT = 10'd708;
 
   always_comb begin
     case (opcode_i)
@@ -6919,8 +6920,29 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_KEY_OUT x=A4
-      // PUBLIC_POINT
       10'd325:
+      word_o = '{
+          kind: EK_XFER,
+          op: 4'(XFER_KEY_OUT),
+          x: 6'd35,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_DPAD,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd8,
+          off_w: 3'd1,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // xfer XFER_KEY_OUT x=B11
+      // PUBLIC_POINT
+      10'd326:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_KEY_OUT),
@@ -6941,7 +6963,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_KEY_OUT x=B4
-      10'd326:
+      10'd327:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_KEY_OUT),
@@ -6962,7 +6984,50 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_KEY_OUT x=B5
-      10'd327:
+      10'd328:
+      word_o = '{
+          kind: EK_JUMP,
+          op: 4'(EJ_NO_QPAD),
+          x: 6'd63,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_M,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'(PC_PUBLIC_PADDED),
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // jump J_NO_QPAD PUBLIC_PADDED
+      10'd329:
+      word_o = '{
+          kind: EK_XFER,
+          op: 4'(XFER_KEY_OUT),
+          x: 6'd35,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_QPAD,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd2,
+          off_q: 1'b1,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // xfer XFER_KEY_OUT x=B11
+      // PUBLIC_PADDED
+      10'd330:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NOT_KEYGEN),
@@ -6983,7 +7048,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NOT_KEYGEN HEADER
-      10'd328:
+      10'd331:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_OUT),
@@ -7004,7 +7069,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_OUT x=B4
-      10'd329:
+      10'd332:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_OUT),
@@ -7026,7 +7091,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // xfer XFER_OUT x=B5
       // HEADER
-      10'd330:
+      10'd333:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_ZERO),
@@ -7047,7 +7112,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_ZERO d=B13
-      10'd331:
+      10'd334:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -7068,7 +7133,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_HEADER
       };  // alu ALU_CONST d=B13
-      10'd332:
+      10'd335:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -7089,7 +7154,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_LENGTH
       };  // alu ALU_CONST d=B13
-      10'd333:
+      10'd336:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_KEY_OUT),
@@ -7110,7 +7175,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_KEY_OUT x=B13
-      10'd334:
+      10'd337:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_CHECKED),
@@ -7132,7 +7197,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // end E_CHECKED
       // VERIFY
-      10'd335:
+      10'd338:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_STAGE_IN),
@@ -7153,7 +7218,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_STAGE_IN x=A15
-      10'd336:
+      10'd339:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_STAGE_IN),
@@ -7174,7 +7239,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_STAGE_IN x=A16
-      10'd337:
+      10'd340:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_ZERO),
@@ -7195,7 +7260,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_ZERO d=B13
-      10'd338:
+      10'd341:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -7216,7 +7281,7 @@ module srg_eccseq_rom
           cid: CC_N,
           csel: EC_IMM
       };  // loadc d=B13
-      10'd339:
+      10'd342:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CMP),
@@ -7237,7 +7302,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CMP x=A15 y=B11
-      10'd340:
+      10'd343:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_EQUAL),
@@ -7258,7 +7323,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_EQUAL END_SIG
-      10'd341:
+      10'd344:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CMP),
@@ -7279,7 +7344,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CMP x=A15 y=B13
-      10'd342:
+      10'd345:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NOT_LESS),
@@ -7300,7 +7365,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NOT_LESS END_SIG
-      10'd343:
+      10'd346:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CMP),
@@ -7321,7 +7386,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CMP x=A16 y=B11
-      10'd344:
+      10'd347:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_EQUAL),
@@ -7342,7 +7407,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_EQUAL END_SIG
-      10'd345:
+      10'd348:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CMP),
@@ -7363,7 +7428,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CMP x=A16 y=B13
-      10'd346:
+      10'd349:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NOT_LESS),
@@ -7384,7 +7449,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NOT_LESS END_SIG
-      10'd347:
+      10'd350:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_STAGE_IN),
@@ -7405,7 +7470,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_STAGE_IN x=A7
-      10'd348:
+      10'd351:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_STAGE_IN),
@@ -7426,7 +7491,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_STAGE_IN x=A8
-      10'd349:
+      10'd352:
       word_o = '{
           kind: EK_CALL,
           op: 4'd0,
@@ -7447,7 +7512,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // call CHECK
-      10'd350:
+      10'd353:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NOT_EQUAL),
@@ -7468,7 +7533,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NOT_EQUAL END_POINT
-      10'd351:
+      10'd354:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7489,7 +7554,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A3 d=B3
-      10'd352:
+      10'd355:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7510,7 +7575,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B12 d=R0
-      10'd353:
+      10'd356:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7531,7 +7596,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B4
-      10'd354:
+      10'd357:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7552,7 +7617,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A2 d=B5
-      10'd355:
+      10'd358:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -7573,7 +7638,7 @@ module srg_eccseq_rom
           cid: CC_GX,
           csel: EC_IMM
       };  // loadc d=A7
-      10'd356:
+      10'd359:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -7594,7 +7659,7 @@ module srg_eccseq_rom
           cid: CC_GY,
           csel: EC_IMM
       };  // loadc d=A8
-      10'd357:
+      10'd360:
       word_o = '{
           kind: EK_CALL,
           op: 4'd0,
@@ -7615,7 +7680,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // call CHECK
-      10'd358:
+      10'd361:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7636,7 +7701,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A3 d=B0
-      10'd359:
+      10'd362:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7657,7 +7722,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B12 d=R0
-      10'd360:
+      10'd363:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7678,7 +7743,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B1
-      10'd361:
+      10'd364:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7699,7 +7764,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A2 d=B2
-      10'd362:
+      10'd365:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7720,7 +7785,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B0 d=A18
-      10'd363:
+      10'd366:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7741,7 +7806,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B1 d=R0
-      10'd364:
+      10'd367:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7762,7 +7827,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B18
-      10'd365:
+      10'd368:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7783,7 +7848,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B2 d=A19
-      10'd366:
+      10'd369:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7804,7 +7869,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B3 d=R0
-      10'd367:
+      10'd370:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -7825,7 +7890,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A18 d=R1
-      10'd368:
+      10'd371:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7846,7 +7911,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B18 d=R2
-      10'd369:
+      10'd372:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -7867,7 +7932,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=B4 d=R0
-      10'd370:
+      10'd373:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7888,7 +7953,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B15
-      10'd371:
+      10'd374:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7909,7 +7974,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B5 d=R1
-      10'd372:
+      10'd375:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -7930,7 +7995,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A19 d=R2
-      10'd373:
+      10'd376:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7951,7 +8016,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=A10
-      10'd374:
+      10'd377:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -7972,7 +8037,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A18 y=B18 d=R0
-      10'd375:
+      10'd378:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -7993,7 +8058,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B3 d=R1
-      10'd376:
+      10'd379:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8014,7 +8079,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R1 y=B4 d=A12
-      10'd377:
+      10'd380:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8035,7 +8100,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A11
-      10'd378:
+      10'd381:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -8056,7 +8121,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A12 d=R2
-      10'd379:
+      10'd382:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8077,7 +8142,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B15 y=A10 d=R0
-      10'd380:
+      10'd383:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8098,7 +8163,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B16
-      10'd381:
+      10'd384:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -8119,7 +8184,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B16 d=A13
-      10'd382:
+      10'd385:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8140,7 +8205,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B18 y=A19 d=R0
-      10'd383:
+      10'd386:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8161,7 +8226,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B4 d=R2
-      10'd384:
+      10'd387:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8182,7 +8247,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R2 y=B5 d=A9
-      10'd385:
+      10'd388:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -8203,7 +8268,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A9 d=R2
-      10'd386:
+      10'd389:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8224,7 +8289,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A10 d=R0
-      10'd387:
+      10'd390:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8245,7 +8310,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R0 y=A11 d=B17
-      10'd388:
+      10'd391:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -8266,7 +8331,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B17 d=A9
-      10'd389:
+      10'd392:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8287,7 +8352,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A19 d=R2
-      10'd390:
+      10'd393:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8308,7 +8373,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A18 y=R2 d=R1
-      10'd391:
+      10'd394:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8329,7 +8394,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B5 d=R2
-      10'd392:
+      10'd395:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8350,69 +8415,6 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B3 y=R2 d=R0
-      10'd393:
-      word_o = '{
-          kind: EK_ALU,
-          op: 4'(ALU_COPY),
-          x: 6'd48,
-          y: 6'd63,
-          d: 6'd40,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_M,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'd0,
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // alu ALU_COPY x=R0 d=B16
-      10'd394:
-      word_o = '{
-          kind: EK_MMUL,
-          op: 4'(MMUL_MUL),
-          x: 6'd49,
-          y: 6'd40,
-          d: 6'd50,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_M,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'd0,
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // mmul MMUL_MUL x=R1 y=B16 d=R2
-      10'd395:
-      word_o = '{
-          kind: EK_ALU,
-          op: 4'(ALU_MODADD),
-          x: 6'd39,
-          y: 6'd11,
-          d: 6'd48,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_M,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'd0,
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // alu ALU_MODADD x=B15 y=A11 d=R0
       10'd396:
       word_o = '{
           kind: EK_ALU,
@@ -8436,6 +8438,69 @@ module srg_eccseq_rom
       };  // alu ALU_COPY x=R0 d=B16
       10'd397:
       word_o = '{
+          kind: EK_MMUL,
+          op: 4'(MMUL_MUL),
+          x: 6'd49,
+          y: 6'd40,
+          d: 6'd50,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_M,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // mmul MMUL_MUL x=R1 y=B16 d=R2
+      10'd398:
+      word_o = '{
+          kind: EK_ALU,
+          op: 4'(ALU_MODADD),
+          x: 6'd39,
+          y: 6'd11,
+          d: 6'd48,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_M,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // alu ALU_MODADD x=B15 y=A11 d=R0
+      10'd399:
+      word_o = '{
+          kind: EK_ALU,
+          op: 4'(ALU_COPY),
+          x: 6'd48,
+          y: 6'd63,
+          d: 6'd40,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_M,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // alu ALU_COPY x=R0 d=B16
+      10'd400:
+      word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
           x: 6'd50,
@@ -8455,7 +8520,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B16 d=A14
-      10'd398:
+      10'd401:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8476,7 +8541,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A0 d=R0
-      10'd399:
+      10'd402:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -8497,7 +8562,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A11 d=R1
-      10'd400:
+      10'd403:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -8518,7 +8583,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=A14 y=R1 d=B16
-      10'd401:
+      10'd404:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -8539,7 +8604,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=B16 d=A12
-      10'd402:
+      10'd405:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8560,7 +8625,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B16 y=A12 d=R1
-      10'd403:
+      10'd406:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -8581,7 +8646,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=A10 y=R1 d=B17
-      10'd404:
+      10'd407:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8602,7 +8667,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A10 y=R1 d=B16
-      10'd405:
+      10'd408:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -8623,7 +8688,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A14 d=R1
-      10'd406:
+      10'd409:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -8644,7 +8709,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=A11 d=R0
-      10'd407:
+      10'd410:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8665,7 +8730,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R0 y=A11 d=R2
-      10'd408:
+      10'd411:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8686,7 +8751,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A12
-      10'd409:
+      10'd412:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -8707,7 +8772,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R1 y=A12 d=R0
-      10'd410:
+      10'd413:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -8728,7 +8793,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R0 y=B15 d=A11
-      10'd411:
+      10'd414:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -8749,7 +8814,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=A11 d=R0
-      10'd412:
+      10'd415:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8770,7 +8835,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R0 y=A11 d=R1
-      10'd413:
+      10'd416:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -8791,7 +8856,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=B15 d=A14
-      10'd414:
+      10'd417:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8812,7 +8877,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A14 y=B15 d=R0
-      10'd415:
+      10'd418:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -8833,7 +8898,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R0 y=A12 d=B15
-      10'd416:
+      10'd419:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -8854,7 +8919,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A9 d=R0
-      10'd417:
+      10'd420:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -8875,7 +8940,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=B15 d=R2
-      10'd418:
+      10'd421:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8896,7 +8961,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B17 d=R1
-      10'd419:
+      10'd422:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8917,7 +8982,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=A12
-      10'd420:
+      10'd423:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -8938,7 +9003,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=B16 d=R0
-      10'd421:
+      10'd424:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -8959,7 +9024,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A14
-      10'd422:
+      10'd425:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -8980,7 +9045,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R0 y=A14 d=B7
-      10'd423:
+      10'd426:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9001,7 +9066,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A13 d=R0
-      10'd424:
+      10'd427:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9022,7 +9087,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=B16 d=R2
-      10'd425:
+      10'd428:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -9043,7 +9108,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=A12 d=B6
-      10'd426:
+      10'd429:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9064,7 +9129,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A9 d=R2
-      10'd427:
+      10'd430:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9085,7 +9150,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=B15 d=R1
-      10'd428:
+      10'd431:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9106,7 +9171,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A10
-      10'd429:
+      10'd432:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -9127,7 +9192,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R2 y=A10 d=B8
-      10'd430:
+      10'd433:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -9148,7 +9213,7 @@ module srg_eccseq_rom
           cid: CC_R2N,
           csel: EC_IMM
       };  // loadc d=B9
-      10'd431:
+      10'd434:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9169,7 +9234,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B9 d=R0
-      10'd432:
+      10'd435:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9190,7 +9255,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A16 d=R2
-      10'd433:
+      10'd436:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_INV),
@@ -9211,7 +9276,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // set S_INV
-      10'd434:
+      10'd437:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -9232,7 +9297,7 @@ module srg_eccseq_rom
           cid: CC_NM2,
           csel: EC_IMM
       };  // loadc d=A6
-      10'd435:
+      10'd438:
       word_o = '{
           kind: EK_CALL,
           op: 4'd0,
@@ -9253,7 +9318,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // call INVERT
-      10'd436:
+      10'd439:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9274,7 +9339,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A17
-      10'd437:
+      10'd440:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_STAGE_IN),
@@ -9295,7 +9360,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_STAGE_IN x=A4
-      10'd438:
+      10'd441:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NOT_P521),
@@ -9316,7 +9381,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NOT_P521 VERIFY_HASH
-      10'd439:
+      10'd442:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -9337,7 +9402,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=B13
-      10'd440:
+      10'd443:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LMUL),
@@ -9358,7 +9423,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LMUL x=A4 y=B13 d=R1
-      10'd441:
+      10'd444:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -9379,7 +9444,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=B13
-      10'd442:
+      10'd445:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LMUL),
@@ -9400,7 +9465,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LMUL x=R1 y=B13 d=R2
-      10'd443:
+      10'd446:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9421,7 +9486,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A4
-      10'd444:
+      10'd447:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_ZERO),
@@ -9443,7 +9508,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // alu ALU_ZERO d=A4
       // VERIFY_HASH
-      10'd445:
+      10'd448:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9464,7 +9529,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B9 d=R0
-      10'd446:
+      10'd449:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9485,7 +9550,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A4 d=R1
-      10'd447:
+      10'd450:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9506,7 +9571,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A17 d=R2
-      10'd448:
+      10'd451:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9527,7 +9592,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=A1 d=R1
-      10'd449:
+      10'd452:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9548,7 +9613,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B14
-      10'd450:
+      10'd453:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9569,7 +9634,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A15 d=R1
-      10'd451:
+      10'd454:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9590,7 +9655,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A17 d=R2
-      10'd452:
+      10'd455:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9611,7 +9676,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=A1 d=R1
-      10'd453:
+      10'd456:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9632,7 +9697,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A5
-      10'd454:
+      10'd457:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -9653,7 +9718,7 @@ module srg_eccseq_rom
           cid: CC_R2P,
           csel: EC_IMM
       };  // loadc d=B9
-      10'd455:
+      10'd458:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_SEL),
@@ -9674,7 +9739,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // set S_SEL
-      10'd456:
+      10'd459:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_ZERO),
@@ -9695,7 +9760,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_ZERO d=A18
-      10'd457:
+      10'd460:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_ZERO),
@@ -9716,7 +9781,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_ZERO d=A19
-      10'd458:
+      10'd461:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9737,7 +9802,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A2 d=B18
-      10'd459:
+      10'd462:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_POS_ORDER),
@@ -9759,7 +9824,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // set S_POS_ORDER
       // VERIFY_BIT
-      10'd460:
+      10'd463:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_SQR),
@@ -9780,7 +9845,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_SQR y=A18 d=R0
-      10'd461:
+      10'd464:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_SQR),
@@ -9801,7 +9866,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_SQR y=B18 d=R1
-      10'd462:
+      10'd465:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_SQR),
@@ -9822,7 +9887,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_SQR y=A19 d=R2
-      10'd463:
+      10'd466:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9843,7 +9908,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=A9
-      10'd464:
+      10'd467:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9864,7 +9929,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A18 d=R0
-      10'd465:
+      10'd468:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -9885,7 +9950,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B16
-      10'd466:
+      10'd469:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9906,7 +9971,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=B18 d=R1
-      10'd467:
+      10'd470:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -9927,7 +9992,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=R1 d=B15
-      10'd468:
+      10'd471:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9948,7 +10013,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A19 d=R1
-      10'd469:
+      10'd472:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -9969,7 +10034,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=R1 d=A10
-      10'd470:
+      10'd473:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -9990,7 +10055,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=A0 d=R0
-      10'd471:
+      10'd474:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -10011,7 +10076,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R0 y=A10 d=R1
-      10'd472:
+      10'd475:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -10032,7 +10097,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=R1 d=B17
-      10'd473:
+      10'd476:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10053,7 +10118,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B17 y=R1 d=A11
-      10'd474:
+      10'd477:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -10074,7 +10139,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=B16 y=A11 d=R0
-      10'd475:
+      10'd478:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10095,7 +10160,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B16 y=A11 d=R1
-      10'd476:
+      10'd479:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10116,7 +10181,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B17
-      10'd477:
+      10'd480:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10137,7 +10202,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A13
-      10'd478:
+      10'd481:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10158,7 +10223,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=B17 d=R2
-      10'd479:
+      10'd482:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10179,7 +10244,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=B15 d=R1
-      10'd480:
+      10'd483:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -10200,7 +10265,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=A13 d=R0
-      10'd481:
+      10'd484:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10221,7 +10286,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A13 y=R0 d=B17
-      10'd482:
+      10'd485:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10242,7 +10307,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A0 d=R0
-      10'd483:
+      10'd486:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10263,7 +10328,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A12
-      10'd484:
+      10'd487:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10284,7 +10349,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A10 d=R2
-      10'd485:
+      10'd488:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -10305,7 +10370,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B17 d=R0
-      10'd486:
+      10'd489:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -10326,7 +10391,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R0 y=A9 d=R2
-      10'd487:
+      10'd490:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -10347,7 +10412,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=R2 d=B15
-      10'd488:
+      10'd491:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10368,7 +10433,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R2 y=B15 d=R0
-      10'd489:
+      10'd492:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -10389,7 +10454,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=A9 d=B15
-      10'd490:
+      10'd493:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10410,7 +10475,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B15 y=A9 d=R2
-      10'd491:
+      10'd494:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -10431,7 +10496,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B17 d=A10
-      10'd492:
+      10'd495:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10452,7 +10517,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A10 d=R2
-      10'd493:
+      10'd496:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10473,7 +10538,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A12 y=R2 d=B21
-      10'd494:
+      10'd497:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10494,7 +10559,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B18 d=R2
-      10'd495:
+      10'd498:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10515,7 +10580,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B15
-      10'd496:
+      10'd499:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10536,7 +10601,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=A19 d=R1
-      10'd497:
+      10'd500:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -10557,7 +10622,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=R1 d=A9
-      10'd498:
+      10'd501:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10578,7 +10643,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A9 d=R1
-      10'd499:
+      10'd502:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -10599,7 +10664,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=B15 y=R1 d=A21
-      10'd500:
+      10'd503:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10620,7 +10685,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A9 d=R0
-      10'd501:
+      10'd504:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10641,7 +10706,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=B16 d=R1
-      10'd502:
+      10'd505:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -10662,7 +10727,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=R1 d=R0
-      10'd503:
+      10'd506:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -10683,7 +10748,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=R0 d=A22
-      10'd504:
+      10'd507:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_SEL_FLIP),
@@ -10704,7 +10769,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // set S_SEL_FLIP
-      10'd505:
+      10'd508:
       word_o = '{
           kind: EK_BIT,
           op: 4'(EB_DIGIT),
@@ -10725,7 +10790,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // bit B_DIGIT x=B14 y=A5
-      10'd506:
+      10'd509:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_DIGIT_ZERO),
@@ -10746,7 +10811,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_DIGIT_ZERO VERIFY_NEXT
-      10'd507:
+      10'd510:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10767,7 +10832,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A18 d=R0
-      10'd508:
+      10'd511:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10788,7 +10853,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=TX d=R1
-      10'd509:
+      10'd512:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10809,7 +10874,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B18 d=R2
-      10'd510:
+      10'd513:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10830,7 +10895,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=TY d=R0
-      10'd511:
+      10'd514:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10851,7 +10916,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B15
-      10'd512:
+      10'd515:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10872,7 +10937,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A19 d=R1
-      10'd513:
+      10'd516:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -10893,7 +10958,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=TZ d=R2
-      10'd514:
+      10'd517:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10914,7 +10979,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B16
-      10'd515:
+      10'd518:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10935,7 +11000,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A18 y=B18 d=R0
-      10'd516:
+      10'd519:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10956,7 +11021,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=TX d=R1
-      10'd517:
+      10'd520:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -10977,7 +11042,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R1 y=TY d=A9
-      10'd518:
+      10'd521:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -10998,7 +11063,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A10
-      10'd519:
+      10'd522:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11019,7 +11084,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A9 d=R2
-      10'd520:
+      10'd523:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11040,7 +11105,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B16 d=R0
-      10'd521:
+      10'd524:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11061,7 +11126,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B15 y=R0 d=R1
-      10'd522:
+      10'd525:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11082,7 +11147,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B17
-      10'd523:
+      10'd526:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11103,7 +11168,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B17 d=A9
-      10'd524:
+      10'd527:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11124,7 +11189,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B18 y=A19 d=R1
-      10'd525:
+      10'd528:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11145,7 +11210,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=TY d=R2
-      10'd526:
+      10'd529:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11166,7 +11231,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R2 y=TZ d=A13
-      10'd527:
+      10'd530:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11187,7 +11252,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A13 d=R2
-      10'd528:
+      10'd531:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11208,7 +11273,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R0 y=A10 d=B17
-      10'd529:
+      10'd532:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11229,7 +11294,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B17 d=A11
-      10'd530:
+      10'd533:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11250,7 +11315,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A19 d=R1
-      10'd531:
+      10'd534:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11271,7 +11336,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A18 y=R1 d=B17
-      10'd532:
+      10'd535:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11292,7 +11357,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=TX d=R1
-      10'd533:
+      10'd536:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11313,7 +11378,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R1 y=TZ d=R2
-      10'd534:
+      10'd537:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11334,7 +11399,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=B17 d=R1
-      10'd535:
+      10'd538:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11355,7 +11420,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B15 y=A10 d=R2
-      10'd536:
+      10'd539:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11376,7 +11441,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=B17
-      10'd537:
+      10'd540:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11397,7 +11462,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R1 y=B17 d=A14
-      10'd538:
+      10'd541:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11418,7 +11483,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A0 d=R1
-      10'd539:
+      10'd542:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11439,7 +11504,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A10 d=R2
-      10'd540:
+      10'd543:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11460,7 +11525,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=A14 y=R2 d=B17
-      10'd541:
+      10'd544:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -11481,7 +11546,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=B17 d=R2
-      10'd542:
+      10'd545:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11502,7 +11567,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B17 y=R2 d=R0
-      10'd543:
+      10'd546:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11523,7 +11588,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=B16 y=R0 d=A12
-      10'd544:
+      10'd547:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11544,7 +11609,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B16 y=R0 d=A13
-      10'd545:
+      10'd548:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11565,7 +11630,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A14 d=R0
-      10'd546:
+      10'd549:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -11586,7 +11651,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=A10 d=B17
-      10'd547:
+      10'd550:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11607,7 +11672,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B17 y=A10 d=R1
-      10'd548:
+      10'd551:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11628,7 +11693,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B16
-      10'd549:
+      10'd552:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11649,7 +11714,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R0 y=B16 d=R2
-      10'd550:
+      10'd553:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11670,7 +11735,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B15 d=A14
-      10'd551:
+      10'd554:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -11691,7 +11756,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=A14 d=B17
-      10'd552:
+      10'd555:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11712,7 +11777,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=B17 y=A14 d=R0
-      10'd553:
+      10'd556:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODDBL),
@@ -11733,7 +11798,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODDBL x=B15 d=A14
-      10'd554:
+      10'd557:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11754,7 +11819,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A14 y=B15 d=R2
-      10'd555:
+      10'd558:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11775,7 +11840,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B16 d=A14
-      10'd556:
+      10'd559:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11796,7 +11861,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A11 d=R1
-      10'd557:
+      10'd560:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11817,7 +11882,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A14 d=R2
-      10'd558:
+      10'd561:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11838,7 +11903,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A12 d=R0
-      10'd559:
+      10'd562:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11859,7 +11924,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B16
-      10'd560:
+      10'd563:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11880,7 +11945,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A13 d=R1
-      10'd561:
+      10'd564:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11901,7 +11966,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=B17
-      10'd562:
+      10'd565:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -11922,7 +11987,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R1 y=B17 d=A10
-      10'd563:
+      10'd566:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -11943,7 +12008,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A9 d=R1
-      10'd564:
+      10'd567:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -11964,7 +12029,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A13 d=R2
-      10'd565:
+      10'd568:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -11985,7 +12050,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R2 y=B16 d=A21
-      10'd566:
+      10'd569:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -12006,7 +12071,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A11 d=R2
-      10'd567:
+      10'd570:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -12027,7 +12092,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A14 d=R0
-      10'd568:
+      10'd571:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12048,7 +12113,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B16
-      10'd569:
+      10'd572:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -12069,7 +12134,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R2 y=B16 d=R1
-      10'd570:
+      10'd573:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12090,7 +12155,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A10 d=B21
-      10'd571:
+      10'd574:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12111,7 +12176,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A22
-      10'd572:
+      10'd575:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_SEL_FLIP),
@@ -12133,7 +12198,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // set S_SEL_FLIP
       // VERIFY_NEXT
-      10'd573:
+      10'd576:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NEXT_BIT),
@@ -12154,7 +12219,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NEXT_BIT VERIFY_BIT
-      10'd574:
+      10'd577:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CMP),
@@ -12175,7 +12240,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CMP x=A19 y=B11
-      10'd575:
+      10'd578:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_EQUAL),
@@ -12196,7 +12261,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_EQUAL END_SIG
-      10'd576:
+      10'd579:
       word_o = '{
           kind: EK_CALL,
           op: 4'd0,
@@ -12217,7 +12282,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // call AFFINE
-      10'd577:
+      10'd580:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -12238,7 +12303,7 @@ module srg_eccseq_rom
           cid: CC_R2N,
           csel: EC_IMM
       };  // loadc d=B9
-      10'd578:
+      10'd581:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12259,7 +12324,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B9 d=R0
-      10'd579:
+      10'd582:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -12280,7 +12345,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A7 d=R1
-      10'd580:
+      10'd583:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -12301,7 +12366,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A1 d=R2
-      10'd581:
+      10'd584:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CMP),
@@ -12322,7 +12387,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CMP x=R2 y=A15
-      10'd582:
+      10'd585:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NOT_EQUAL),
@@ -12343,7 +12408,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NOT_EQUAL END_SIG
-      10'd583:
+      10'd586:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_VALID),
@@ -12365,7 +12430,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // end E_VALID
       // X_SETUP
-      10'd584:
+      10'd587:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -12386,7 +12451,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // loadc
-      10'd585:
+      10'd588:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_QINIT),
@@ -12407,7 +12472,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_QINIT
-      10'd586:
+      10'd589:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_ZERO),
@@ -12428,7 +12493,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_ZERO d=B11
-      10'd587:
+      10'd590:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -12449,7 +12514,7 @@ module srg_eccseq_rom
           cid: CC_R2P,
           csel: EC_IMM
       };  // loadc d=B9
-      10'd588:
+      10'd591:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -12470,7 +12535,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=A1
-      10'd589:
+      10'd592:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12491,7 +12556,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B9 d=R0
-      10'd590:
+      10'd593:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -12512,7 +12577,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A1 d=R1
-      10'd591:
+      10'd594:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12533,7 +12598,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A2
-      10'd592:
+      10'd595:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -12554,7 +12619,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=A7
-      10'd593:
+      10'd596:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -12575,7 +12640,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A7 d=R1
-      10'd594:
+      10'd597:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12596,7 +12661,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B12
-      10'd595:
+      10'd598:
       word_o = '{
           kind: EK_RET,
           op: 4'd0,
@@ -12618,7 +12683,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // ret
       // LADDER
-      10'd596:
+      10'd599:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -12639,7 +12704,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=B13
-      10'd597:
+      10'd600:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LMUL),
@@ -12660,7 +12725,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LMUL x=A7 y=B13 d=R1
-      10'd598:
+      10'd601:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -12681,7 +12746,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=R1 d=R2
-      10'd599:
+      10'd602:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12702,7 +12767,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A7
-      10'd600:
+      10'd603:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12723,7 +12788,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B9 d=R0
-      10'd601:
+      10'd604:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -12744,7 +12809,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A7 d=R1
-      10'd602:
+      10'd605:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12765,7 +12830,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A3
-      10'd603:
+      10'd606:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_ENTROPY_IN),
@@ -12786,7 +12851,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_ENTROPY_IN x=A8
-      10'd604:
+      10'd607:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -12807,7 +12872,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=B13
-      10'd605:
+      10'd608:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LMUL),
@@ -12828,7 +12893,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LMUL x=A8 y=B13 d=R1
-      10'd606:
+      10'd609:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -12849,7 +12914,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=R1 d=R2
-      10'd607:
+      10'd610:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -12870,7 +12935,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=R2 d=R1
-      10'd608:
+      10'd611:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -12891,7 +12956,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A8
-      10'd609:
+      10'd612:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -12912,7 +12977,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=A8 d=R1
-      10'd610:
+      10'd613:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -12933,7 +12998,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=B13
-      10'd611:
+      10'd614:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LMUL),
@@ -12954,7 +13019,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LMUL x=R1 y=B13 d=R2
-      10'd612:
+      10'd615:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -12975,7 +13040,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=B13
-      10'd613:
+      10'd616:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LADD),
@@ -12996,7 +13061,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LADD x=R2 y=B13 d=A8
-      10'd614:
+      10'd617:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13017,7 +13082,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B9 d=R0
-      10'd615:
+      10'd618:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13038,7 +13103,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=A8 d=R2
-      10'd616:
+      10'd619:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13059,7 +13124,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=B21
-      10'd617:
+      10'd620:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13080,7 +13145,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=A3 d=R1
-      10'd618:
+      10'd621:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13101,7 +13166,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A21
-      10'd619:
+      10'd622:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13122,7 +13187,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A2 d=R0
-      10'd620:
+      10'd623:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13143,7 +13208,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=A18
-      10'd621:
+      10'd624:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_ZERO),
@@ -13164,7 +13229,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_ZERO d=B18
-      10'd622:
+      10'd625:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_POS_LADDER),
@@ -13186,7 +13251,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // set S_POS_LADDER
       // LADDER_BIT
-      10'd623:
+      10'd626:
       word_o = '{
           kind: EK_BIT,
           op: 4'(EB_CLAMP),
@@ -13207,7 +13272,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // bit B_CLAMP x=B14
-      10'd624:
+      10'd627:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_SEL_BIT),
@@ -13228,7 +13293,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // set S_SEL_BIT
-      10'd625:
+      10'd628:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -13249,7 +13314,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A18 y=B18 d=R0
-      10'd626:
+      10'd629:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_SQR),
@@ -13270,7 +13335,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_SQR y=R0 d=R1
-      10'd627:
+      10'd630:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -13291,7 +13356,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=A18 y=B18 d=R2
-      10'd628:
+      10'd631:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13312,7 +13377,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B15
-      10'd629:
+      10'd632:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_SQR),
@@ -13333,7 +13398,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_SQR y=R2 d=R0
-      10'd630:
+      10'd633:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13354,7 +13419,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=B16
-      10'd631:
+      10'd634:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -13375,7 +13440,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R1 y=B16 d=A10
-      10'd632:
+      10'd635:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13396,7 +13461,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=B17
-      10'd633:
+      10'd636:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -13417,7 +13482,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A21 y=B21 d=R2
-      10'd634:
+      10'd637:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -13438,7 +13503,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=A21 y=B21 d=R0
-      10'd635:
+      10'd638:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13459,7 +13524,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=A9
-      10'd636:
+      10'd639:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13480,7 +13545,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R0 y=B15 d=R1
-      10'd637:
+      10'd640:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13501,7 +13566,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=B17 d=R0
-      10'd638:
+      10'd641:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13522,7 +13587,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=A11
-      10'd639:
+      10'd642:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -13543,7 +13608,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=R1 y=A11 d=R2
-      10'd640:
+      10'd643:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_SQR),
@@ -13564,7 +13629,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_SQR y=R2 d=R0
-      10'd641:
+      10'd644:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODSUB),
@@ -13585,7 +13650,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODSUB x=R1 y=A11 d=B17
-      10'd642:
+      10'd645:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_SQR),
@@ -13606,7 +13671,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_SQR y=B17 d=R1
-      10'd643:
+      10'd646:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13627,7 +13692,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A3 d=R2
-      10'd644:
+      10'd647:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13648,7 +13713,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A9 d=R1
-      10'd645:
+      10'd648:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13669,7 +13734,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=A21
-      10'd646:
+      10'd649:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13690,7 +13755,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=B16 d=R0
-      10'd647:
+      10'd650:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13711,7 +13776,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=B21
-      10'd648:
+      10'd651:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13732,7 +13797,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=A10 d=R2
-      10'd649:
+      10'd652:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13753,7 +13818,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=B12 d=R1
-      10'd650:
+      10'd653:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_MODADD),
@@ -13774,7 +13839,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_MODADD x=A9 y=R1 d=B17
-      10'd651:
+      10'd654:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13795,7 +13860,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=B17 d=R1
-      10'd652:
+      10'd655:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13816,7 +13881,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R0 d=A18
-      10'd653:
+      10'd656:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13837,7 +13902,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R1 d=B18
-      10'd654:
+      10'd657:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NEXT_BIT),
@@ -13858,7 +13923,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NEXT_BIT LADDER_BIT
-      10'd655:
+      10'd658:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_SEL),
@@ -13879,7 +13944,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // set S_SEL
-      10'd656:
+      10'd659:
       word_o = '{
           kind: EK_SET,
           op: 4'(ES_INV),
@@ -13900,7 +13965,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // set S_INV
-      10'd657:
+      10'd660:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -13921,7 +13986,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=B18 d=R2
-      10'd658:
+      10'd661:
       word_o = '{
           kind: EK_LOADC,
           op: 4'd0,
@@ -13942,7 +14007,7 @@ module srg_eccseq_rom
           cid: CC_PM2,
           csel: EC_IMM
       };  // loadc d=A6
-      10'd659:
+      10'd662:
       word_o = '{
           kind: EK_CALL,
           op: 4'd0,
@@ -13963,7 +14028,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // call INVERT
-      10'd660:
+      10'd663:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -13984,7 +14049,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R2 y=A18 d=R1
-      10'd661:
+      10'd664:
       word_o = '{
           kind: EK_MMUL,
           op: 4'(MMUL_MUL),
@@ -14005,7 +14070,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // mmul MMUL_MUL x=R1 y=A1 d=R2
-      10'd662:
+      10'd665:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -14026,7 +14091,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=A7
-      10'd663:
+      10'd666:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CMP),
@@ -14047,7 +14112,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CMP x=A7 y=B11
-      10'd664:
+      10'd667:
       word_o = '{
           kind: EK_RET,
           op: 4'd0,
@@ -14069,7 +14134,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // ret
       // X_RUN
-      10'd665:
+      10'd668:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_KEY_IN),
@@ -14090,7 +14155,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_KEY_IN x=B14
-      10'd666:
+      10'd669:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_STAGE_IN),
@@ -14111,7 +14176,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_STAGE_IN x=A7
-      10'd667:
+      10'd670:
       word_o = '{
           kind: EK_CALL,
           op: 4'd0,
@@ -14132,7 +14197,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // call LADDER
-      10'd668:
+      10'd671:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_EQUAL),
@@ -14153,7 +14218,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_EQUAL END_POINT
-      10'd669:
+      10'd672:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_OUT),
@@ -14174,7 +14239,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_OUT x=A7
-      10'd670:
+      10'd673:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_CHECKED),
@@ -14196,70 +14261,6 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // end E_CHECKED
       // X_IMPORT
-      10'd671:
-      word_o = '{
-          kind: EK_CALL,
-          op: 4'd0,
-          x: 6'd63,
-          y: 6'd63,
-          d: 6'd63,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_M,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'(PC_X_SETUP),
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // call X_SETUP
-      10'd672:
-      word_o = '{
-          kind: EK_XFER,
-          op: 4'(XFER_STAGE_IN),
-          x: 6'd38,
-          y: 6'd63,
-          d: 6'd63,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_H2,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'd0,
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // xfer XFER_STAGE_IN x=B14
-      10'd673:
-      word_o = '{
-          kind: EK_JUMP,
-          op: 4'(EJ_ALWAYS),
-          x: 6'd63,
-          y: 6'd63,
-          d: 6'd63,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_M,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'(PC_X_PUBLIC),
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // jump J_ALWAYS X_PUBLIC
-      // X_KEYGEN
       10'd674:
       word_o = '{
           kind: EK_CALL,
@@ -14284,6 +14285,70 @@ module srg_eccseq_rom
       10'd675:
       word_o = '{
           kind: EK_XFER,
+          op: 4'(XFER_STAGE_IN),
+          x: 6'd38,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_H2,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // xfer XFER_STAGE_IN x=B14
+      10'd676:
+      word_o = '{
+          kind: EK_JUMP,
+          op: 4'(EJ_ALWAYS),
+          x: 6'd63,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_M,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'(PC_X_PUBLIC),
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // jump J_ALWAYS X_PUBLIC
+      // X_KEYGEN
+      10'd677:
+      word_o = '{
+          kind: EK_CALL,
+          op: 4'd0,
+          x: 6'd63,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_M,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'(PC_X_SETUP),
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // call X_SETUP
+      10'd678:
+      word_o = '{
+          kind: EK_XFER,
           op: 4'(XFER_KEY_IN),
           x: 6'd38,
           y: 6'd63,
@@ -14303,7 +14368,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // xfer XFER_KEY_IN x=B14
       // X_PUBLIC
-      10'd676:
+      10'd679:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -14324,7 +14389,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=A4
-      10'd677:
+      10'd680:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LMUL),
@@ -14345,7 +14410,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LMUL x=B14 y=A4 d=R1
-      10'd678:
+      10'd681:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -14366,7 +14431,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=R1 d=R2
-      10'd679:
+      10'd682:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -14387,69 +14452,6 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=R2 d=R1
-      10'd680:
-      word_o = '{
-          kind: EK_ALU,
-          op: 4'(ALU_COPY),
-          x: 6'd49,
-          y: 6'd63,
-          d: 6'd38,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd7,
-          dw_m: 1'b0,
-          size: EZ_ONE,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'd0,
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // alu ALU_COPY x=R1 d=B14
-      10'd681:
-      word_o = '{
-          kind: EK_ALU,
-          op: 4'(ALU_CONST),
-          x: 6'd63,
-          y: 6'd63,
-          d: 6'd4,
-          xw: 5'd0,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_ONE,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'd1073741824,
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // alu ALU_CONST d=A4
-      10'd682:
-      word_o = '{
-          kind: EK_ALU,
-          op: 4'(ALU_LADD),
-          x: 6'd38,
-          y: 6'd4,
-          d: 6'd49,
-          xw: 5'd7,
-          xw_m: 1'b0,
-          dw: 5'd0,
-          dw_m: 1'b0,
-          size: EZ_ONE,
-          mod: 2'd0,
-          to_mod: 1'b0,
-          imm: 32'd0,
-          off_w: 3'd0,
-          off_q: 1'b0,
-          off_n: 1'b0,
-          cid: CC_P,
-          csel: EC_IMM
-      };  // alu ALU_LADD x=B14 y=A4 d=R1
       10'd683:
       word_o = '{
           kind: EK_ALU,
@@ -14474,6 +14476,69 @@ module srg_eccseq_rom
       10'd684:
       word_o = '{
           kind: EK_ALU,
+          op: 4'(ALU_CONST),
+          x: 6'd63,
+          y: 6'd63,
+          d: 6'd4,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_ONE,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd1073741824,
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // alu ALU_CONST d=A4
+      10'd685:
+      word_o = '{
+          kind: EK_ALU,
+          op: 4'(ALU_LADD),
+          x: 6'd38,
+          y: 6'd4,
+          d: 6'd49,
+          xw: 5'd7,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_ONE,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // alu ALU_LADD x=B14 y=A4 d=R1
+      10'd686:
+      word_o = '{
+          kind: EK_ALU,
+          op: 4'(ALU_COPY),
+          x: 6'd49,
+          y: 6'd63,
+          d: 6'd38,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd7,
+          dw_m: 1'b0,
+          size: EZ_ONE,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd0,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // alu ALU_COPY x=R1 d=B14
+      10'd687:
+      word_o = '{
+          kind: EK_ALU,
           op: 4'(ALU_SHR),
           x: 6'd38,
           y: 6'd63,
@@ -14492,7 +14557,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=B14 d=R1
-      10'd685:
+      10'd688:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -14513,7 +14578,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=R1 d=R2
-      10'd686:
+      10'd689:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_SHR),
@@ -14534,7 +14599,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_SHR x=R2 d=R1
-      10'd687:
+      10'd690:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -14555,7 +14620,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=A4
-      10'd688:
+      10'd691:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_LMUL),
@@ -14576,7 +14641,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_LMUL x=R1 y=A4 d=R2
-      10'd689:
+      10'd692:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_COPY),
@@ -14597,7 +14662,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_COPY x=R2 d=B14
-      10'd690:
+      10'd693:
       word_o = '{
           kind: EK_ALU,
           op: 4'(ALU_CONST),
@@ -14618,7 +14683,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // alu ALU_CONST d=A7
-      10'd691:
+      10'd694:
       word_o = '{
           kind: EK_CALL,
           op: 4'd0,
@@ -14639,7 +14704,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // call LADDER
-      10'd692:
+      10'd695:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_EQUAL),
@@ -14660,7 +14725,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_EQUAL END_FAULT
-      10'd693:
+      10'd696:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_KEYGEN),
@@ -14681,7 +14746,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_KEYGEN X_PUBLIC_POINT
-      10'd694:
+      10'd697:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_KEY_OUT),
@@ -14702,8 +14767,29 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_KEY_OUT x=B14
+      10'd698:
+      word_o = '{
+          kind: EK_XFER,
+          op: 4'(XFER_KEY_OUT),
+          x: 6'd35,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_DPAD,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd8,
+          off_w: 3'd1,
+          off_q: 1'b0,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // xfer XFER_KEY_OUT x=B11
       // X_PUBLIC_POINT
-      10'd695:
+      10'd699:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_KEY_OUT),
@@ -14724,7 +14810,28 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_KEY_OUT x=A7
-      10'd696:
+      10'd700:
+      word_o = '{
+          kind: EK_XFER,
+          op: 4'(XFER_KEY_OUT),
+          x: 6'd35,
+          y: 6'd63,
+          d: 6'd63,
+          xw: 5'd0,
+          xw_m: 1'b0,
+          dw: 5'd0,
+          dw_m: 1'b0,
+          size: EZ_QPAD,
+          mod: 2'd0,
+          to_mod: 1'b0,
+          imm: 32'd0,
+          off_w: 3'd1,
+          off_q: 1'b1,
+          off_n: 1'b0,
+          cid: CC_P,
+          csel: EC_IMM
+      };  // xfer XFER_KEY_OUT x=B11
+      10'd701:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_NOT_KEYGEN),
@@ -14745,7 +14852,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // jump J_NOT_KEYGEN HEADER
-      10'd697:
+      10'd702:
       word_o = '{
           kind: EK_XFER,
           op: 4'(XFER_OUT),
@@ -14766,7 +14873,7 @@ module srg_eccseq_rom
           cid: CC_P,
           csel: EC_IMM
       };  // xfer XFER_OUT x=A7
-      10'd698:
+      10'd703:
       word_o = '{
           kind: EK_JUMP,
           op: 4'(EJ_ALWAYS),
@@ -14788,7 +14895,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // jump J_ALWAYS HEADER
       // END_CHECKED
-      10'd699:
+      10'd704:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_CHECKED),
@@ -14810,7 +14917,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // end E_CHECKED
       // END_POINT
-      10'd700:
+      10'd705:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_POINT_INVALID),
@@ -14832,7 +14939,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // end E_POINT_INVALID
       // END_KEY
-      10'd701:
+      10'd706:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_KEY_INVALID),
@@ -14854,7 +14961,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // end E_KEY_INVALID
       // END_SIG
-      10'd702:
+      10'd707:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_SIG_INVALID),
@@ -14876,7 +14983,7 @@ module srg_eccseq_rom
           csel: EC_IMM
       };  // end E_SIG_INVALID
       // END_FAULT
-      10'd703:
+      10'd708:
       word_o = '{
           kind: EK_END,
           op: 4'(EE_FAULT),

@@ -756,7 +756,8 @@ def build():
 
     # PUBLIC KEY OF A P CURVE
     # d in KEEP[0] from staging or from the record. The scalar goes to the record first, then
-    # the public point, then the header.
+    # the public point, then the header. Each field is followed by zeros from K_ZERO up to its
+    # last slot, so no word of an earlier key stays in the record.
     prog.label('PUBLIC')
     prog.alu('ALU_CMP', x=KEEP[0], y=K_ZERO, size='SZ_H2')
     prog.jump('J_EQUAL', 'END_KEY')
@@ -778,9 +779,13 @@ def build():
     prog.alu('ALU_COPY', x=WORK[1], d=TABLE[5])
     prog.jump('J_KEYGEN', 'PUBLIC_POINT')
     prog.xfer('XFER_KEY_OUT', KEEP[0], imm=8)
+    prog.xfer('XFER_KEY_OUT', K_ZERO, size='SZ_DPAD', imm=8, off_w=1)
     prog.label('PUBLIC_POINT')
     prog.xfer('XFER_KEY_OUT', TABLE[4], off_q=1)
     prog.xfer('XFER_KEY_OUT', TABLE[5], off_q=1, off_w=1)
+    prog.jump('J_NO_QPAD', 'PUBLIC_PADDED')
+    prog.xfer('XFER_KEY_OUT', K_ZERO, size='SZ_QPAD', off_q=1, off_w=2)
+    prog.label('PUBLIC_PADDED')
     prog.jump('J_NOT_KEYGEN', 'HEADER')
     prog.xfer('XFER_OUT', TABLE[4])
     prog.xfer('XFER_OUT', TABLE[5], off_w=1)
@@ -941,8 +946,10 @@ def build():
     prog.jump('J_EQUAL', 'END_FAULT')
     prog.jump('J_KEYGEN', 'X_PUBLIC_POINT')
     prog.xfer('XFER_KEY_OUT', SCALAR, imm=8)
+    prog.xfer('XFER_KEY_OUT', K_ZERO, size='SZ_DPAD', imm=8, off_w=1)
     prog.label('X_PUBLIC_POINT')
     prog.xfer('XFER_KEY_OUT', WORK[0], off_q=1)
+    prog.xfer('XFER_KEY_OUT', K_ZERO, size='SZ_QPAD', off_q=1, off_w=1)
     prog.jump('J_NOT_KEYGEN', 'HEADER')
     prog.xfer('XFER_OUT', WORK[0])
     prog.jump('J_ALWAYS', 'HEADER')
