@@ -274,8 +274,9 @@ it unless the status is ``OK``.
      - ``RSA_MR_ROUND``
      - ``src0`` odd candidate ``w`` of exactly ``n`` bits (a shorter one completes with
        ``OUT_OF_RANGE``), ``src1`` witness ``a`` with 1 < a < w - 1. One Miller-Rabin round. No result buffer; the result code is 1 when the round
-       passes. A candidate whose w - 1 is divisible by 2^65 always gets result code 0. With
-       ``PUBLIC`` the round may stop as soon as the outcome is known.
+       passes. A candidate whose w - 1 is divisible by 2^65 always gets result code 0
+       (`Miller-Rabin limit`_). With ``PUBLIC`` the round may stop as soon as the outcome is
+       known.
    * - 0x03
      - ``RSA_CRT_SIGN``
      - ``key_slot`` an RSA record of size ``n``, ``src0`` message ``x`` (``n`` bits). ``dst0``
@@ -336,6 +337,17 @@ curve of ``b`` bits occupies ``ceil(b / 64)`` words, and a point is its x coordi
 y coordinate.
 
 Any other opcode completes with ``BAD_OPCODE``.
+
+Miller-Rabin limit
+^^^^^^^^^^^^^^^^^^
+
+Let w - 1 = 2^s d with d odd. A round compares its value with 1 and with w - 1 only during the
+last 64 squarings of a^(w-1), and takes the bits of w - 1 above them by a fixed window. Public and
+private rounds run this one schedule and are charged one cost per size (``doc/cost.rst``). A
+candidate with s above 64 is therefore never seen to pass, and its round gets result code 0 even
+when w is prime, with or without ``PUBLIC``. Among random odd candidates this happens with
+probability 2^-64. A host that must test a candidate of the form 2^s d + 1 with s above 64 has to
+use another method.
 
 Status codes
 ~~~~~~~~~~~~

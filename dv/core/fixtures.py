@@ -185,6 +185,19 @@ def mr_cases(out, bits, draw, brief):
     for w, a in witnesses:
         out.add("mr", "%d" % bits, "0", w, a, int(mr_round(w, a, False)))
 
+    # Primes with s = 1 and s = 70 and a witness that passes the plain round. The round of s = 70
+    # must still report 0, on public and private jobs alike, because s is above the tail. They
+    # take their own draw so that the later cases stay as they were.
+    if bits == 512:
+        own = random.Random(bits)
+        for power in (1, 70):
+            w = with_power(bits, power, own)
+            a = own.randrange(2, w - 1)
+            if not plain_round(w, a, True)[0]:
+                sys.exit("fixtures: a prime fails its plain round")
+            for public in (1, 0):
+                out.add("mr", "%d" % bits, "%d" % public, w, a, int(mr_round(w, a, public)))
+
 
 # KEYS
 # The primes come from the seeded draw, so a failing key can be made again, and the library
