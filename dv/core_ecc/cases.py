@@ -11,6 +11,7 @@ import argparse
 import random
 import sys
 
+import check_early_ends as early
 import ecc_ref as ref
 import eccseq_model as model
 
@@ -47,13 +48,19 @@ class Writer:
 
     def job(self, name, opcode, curve, stage=(), key=None, entropy=(), status='OK',
             result=0, out=None, key_writes=None, private=False, on_model=True, refuse=False,
-            abort=0):
+            abort=0, fault=False):
         """Runs the case on the model, checks it against the expected values and writes it.
         Random private jobs after the first of their kind skip the model, since their cycles
         are those of the first, and the testbench checks their results."""
         expected_out = out or {}
         cached = self.private_cycles.get((opcode, curve))
-        if on_model or cached is None:
+        if fault:
+            run = early.run_fault_job(opcode, curve, stage=stage, key=key, entropy=entropy)
+            program_cycles = run['cycles']
+            written_keys = run['key_writes']
+            if run['status'] != status or run['out'] != expected_out:
+                sys.exit(f'cases: {name}: model gives {run["status"]}, expected {status}')
+        elif on_model or cached is None:
             run = model.run(opcode, curve, stage=stage, key=key, entropy=entropy,
                             refuse_key=refuse)
             if run['status'] != status or run['result'] != result:
@@ -88,6 +95,8 @@ class Writer:
             self.lines.append('refuse')
         if abort:
             self.lines.append(f'abort {abort}')
+        if fault:
+            self.lines.append('fault')
         self.lines += [f'stage {v:x}' for v in stage]
         for index, v in sorted((key or {}).items()):
             self.lines.append(f'key {index} {v:x}')
@@ -282,6 +291,20 @@ def p_cases(out, curve, rng, count):
             ref.words(s, w)
         out.job(f'{curve} verify key {label}', 'ECDSA_VERIFY', curve, stage=stage,
                 status='POINT_INVALID')
+
+    # the final point check forced to fail in the core: FAULT, and nothing written
+    d = rng.randrange(1, n)
+    record = record_of(curve, d)
+    px, py = ref.public_point(curve, rng.randrange(1, n))
+    e = rng.getrandbits(c['L'])
+    faults = (('ECDH', ref.words(px, w) + ref.words(py, w), record, [rng.getrandbits(64)]),
+              ('ECDSA_SIGN', ref.words(e, w), record,
+               [rng.getrandbits(64) for _ in range(c['nonce_words'] + 1)]),
+              ('ECC_IMPORT', ref.words(d, w), None, [rng.getrandbits(64)]),
+              ('KG_ECC_PUBLIC', (), record, [rng.getrandbits(64)]))
+    for opcode, stage, key, entropy in faults:
+        out.job(f'{curve} {opcode} point fault', opcode, curve, stage=stage, key=key,
+                entropy=entropy, status='FAULT', key_writes={}, fault=True)
 
     # key-generation public key from a record out of range
     for label, value in (('zero', 0), ('n', n)):

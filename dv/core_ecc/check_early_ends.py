@@ -154,6 +154,16 @@ def run_fault(opcode, name, stage=(), key=None, entropy=(), num_pe=8):
     return status, machine.cycles
 
 
+def run_fault_job(opcode, name, stage=(), key=None, entropy=()):
+    """A P-curve job of the default build with its last point check failed, as a core test
+    provokes it."""
+    machine = FaultMachine(model.program(), model.Curve(name), opcode, stage, key or {}, entropy,
+                           keygen=opcode == 'KG_ECC_PUBLIC')
+    status, result = machine.run(model.ENTRY[opcode])
+    return dict(status=status, result=result, out=machine.out, key_writes=machine.key_writes,
+                cycles=machine.cycles)
+
+
 # CASES
 def nonzero_digits(u1, u2, bits):
     return sum(1 for i in range(bits) if (u1 >> i) & 1 or (u2 >> i) & 1)

@@ -7,7 +7,7 @@ CORE_ECC_CI_PRIVATE   ?= 10
 CORE_ECC_FULL_PRIVATE ?= 50
 CORE_ECC_PYTHON       ?= python3
 CORE_ECC_SCRIPTS      := dv/core_ecc/cases.py dv/core_ecc/ecc_ref.py dv/core_ecc/eccseq_model.py \
-  rtl/core/gen/ecc_curves.py rtl/core/gen/eccseq_asm.py
+  dv/core_ecc/check_early_ends.py rtl/core/gen/ecc_curves.py rtl/core/gen/eccseq_asm.py
 CORE_ECC_SOURCES      := dv/core_ecc/tb_srg_core_ecc.sv $(CORE_ECC_FILES) rtl/core/core.f \
   $(shell cat rtl/core/core.f 2>/dev/null)
 

@@ -96,6 +96,8 @@ module tb_srg_core_ecc;
   logic active = 1'b0;
   logic refuse_key = 1'b0;  // answer every key access of the job with an error
   int unsigned abort_after = 0;
+  logic fault_armed = 1'b0;  // fail the job's last point check
+  int unsigned fault_hits = 0;
   logic wedged = 1'b0;  // a job never reported done
   logic done_seen = 1'b0;
   core_done_t done_record;
@@ -149,6 +151,21 @@ module tb_srg_core_ecc;
         done_record = done;
         done_cycle = cycle;
       end
+    end
+  end
+
+  // POINT FAULT
+  // The compare flag is forced low for the one cycle in which the step after the last point
+  // check reads it, so the output point looks off its curve to the sequencer.
+  always @(negedge clk) begin
+    if (fault_armed && active && dut.u_eccseq.busy_o &&
+        dut.u_eccseq.inst.kind == srg_eccseq_pkg::EK_SET &&
+        dut.u_eccseq.inst.op == 4'(srg_eccseq_pkg::ES_FAULT_NOT_EQUAL)) begin
+      force dut.u_eccseq.equal_q = 1'b0;
+      fault_armed = 1'b0;
+      fault_hits++;
+      @(negedge clk);
+      release dut.u_eccseq.equal_q;
     end
   end
 
@@ -224,6 +241,10 @@ module tb_srg_core_ecc;
     end
     if (int'(done_record.result) != expect_result) begin
       fail($sformatf("result %0d, expected %0d", done_record.result, expect_result));
+    end
+    if (fault_armed) begin
+      fail("the point check to be failed was never reached");
+      fault_armed = 1'b0;
     end
     if (done_record.aborted != (abort_after != 0)) begin
       fail($sformatf("aborted %0b after an abort at %0d", done_record.aborted, abort_after));
@@ -325,6 +346,8 @@ module tb_srg_core_ecc;
         void'($fscanf(fd, "%d", record_slots));
       end else if (kind == "refuse") begin
         refuse_key = 1'b1;
+      end else if (kind == "fault") begin
+        fault_armed = 1'b1;
       end else if (kind == "abort") begin
         void'($fscanf(fd, "%d", abort_after));
       end else if (kind == "entropy") begin
