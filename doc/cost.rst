@@ -660,9 +660,11 @@ above, which the word-level program model of ``make check-programs`` reproduces 
 The early ends of the P curves are given below. Those that inputs can reach were measured by
 ``make test-core-ecc`` (P-256) and ``make test-core-ecc-full`` (P-384, P-521), which check the
 used cycles of every job against the program model. The ``FAULT`` ends cannot be reached with
-valid inputs, so they were not run on the core. ``make check-early-ends`` checks every formula
-of the previous section against the program model at two to eight PEs, with the final check
-forced to fail for the ``FAULT`` ends.
+valid inputs. The same targets provoke them on the core by forcing the sequencer's compare flag
+low as the step after the last point check reads it, for ``ECDH``, ``ECDSA_SIGN``,
+``ECC_IMPORT`` and ``OP_KG_ECC_PUBLIC``, and the program model fails the check in the same way.
+``make check-early-ends`` checks every formula of the previous section against the program model
+at two to eight PEs, with the final check forced to fail for the ``FAULT`` ends.
 
 .. list-table:: Early ends
    :header-rows: 1
@@ -731,6 +733,11 @@ forced to fail for the ``FAULT`` ends.
      - 868,715
      - 1,706,777
      - 3,219,227
+
+A P-256 ``ECDSA_SIGN`` whose point check fails uses 890,124 cycles, the cost of a successful
+one (``make test-core-ecc``). At the top level, ``make test-top`` (test ``ecc_fault``) forces the
+check of one P-256 ``ECDH`` to fail on the two-core build (M = 64) and checks its charge of
+868,078 cycles, the ``ECDH`` ``FAULT`` line.
 
 An X25519 job with an all-zero result uses 212,627 cycles (measured by ``make test-core-ecc``). An
 X25519 ``ECC_IMPORT`` that ends with ``FAULT`` uses 212,701 cycles and an ``OP_KG_ECC_PUBLIC``

@@ -29,7 +29,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
    * - ``test-core-ecc``
      - ECC operations on one core (P-256 and X25519 in CI, every curve in ``test-core-ecc-full``):
        results against Python's cryptography, exact r and s, the corner cases, equal cycles equal
-       to the cost functions (ten keys a private operation in CI, fifty in the full run);
+       to the cost functions (ten keys a private operation in CI, fifty in the full run), imports
+       over slots that hold another key's words, and the last point check forced to fail;
        ``check-programs`` and ``check-early-ends`` run the programs and the early-end formulas on
        the word-level model
    * - ``test-divstep``
@@ -68,7 +69,10 @@ The testbench also checks on the observation points:
 - every core's hold, from its dispatch cycle to its end report, equals the cycles it reports,
   and each record's charge equals the sum of the holds of its job,
 - every core key-store request comes from the partition that owns the slot,
-- the alarm stays low in every test that does not expect it,
+- the alarm stays low in every test that does not expect it. ``ecc_fault`` forces the last point
+  check of one ``ECDH`` to fail in its core and expects ``FAULT``, no output-slot write, the
+  ``ECDH`` ``FAULT`` charge, the ``POINT`` cause for that partition alone, and the other
+  partition's job on the other core completing as usual,
 - at quiet points, ``BUSY`` and ``CHARGED`` of each partition equal the sum of its records'
   charges plus the cycles of its aborted jobs (``charges``).
 
@@ -331,8 +335,6 @@ specification, and the directed test is still to be written.
   request's first sub-job starts when the first core frees plus 200 cycles.
 - A signature queued on slots that a generation, an import or a zeroization then rewrites (review
   case K2, whose record state is not built).
-- An ECC output point off its curve (``FAULT`` and the point alarm), which needs a fault in the
-  core.
 - A verify failure with ``HALT_ON_ALARM`` set must stop only its partition. A verify failure needs
   a fault in the core, so no top-level test raises one.
 - Zeroization of a record while an import or a signature on it waits for a core.

@@ -598,10 +598,26 @@ static int64_t ecc_cost(const ecc_job_t *job) {
   const srg_curve_t *curve = srg_ecc_curve(job->curve);
   if (!curve) return -1;
   if (curve->id == SRG_CURVE_X25519) return x25519_program(job) + 2 + tlm_scrub_cycles();
+  if (job->end == END_FAULT) {
+    int64_t full = p_curve_program(job, curve) + 2 + tlm_scrub_cycles();
+    if (job->opcode == OP_ECDSA_SIGN) return full;
+    return full - out(2 * curve->words) - lin(2 * curve->words) - lin(curve->limbs);
+  }
   if (job->end >= END_KEY_X_HIGH) return p_curve_early_program(job, curve) + 2 + tlm_scrub_cycles();
   if (job->end != END_FULL && job->end != END_ALL_ZERO)
     return early_end[curve->id - 1][job->end - END_R_ZERO] - DEFAULT_SCRUB + tlm_scrub_cycles();
   return p_curve_program(job, curve) + 2 + tlm_scrub_cycles();
+}
+
+int tlm_ecc_fault(int part, uint32_t tag) {
+  ecc_job_t *job = find(part, tag);
+  if (!job || !job->on_core || job->status != TLM_OK || srg_ecc_curve(job->curve) == NULL ||
+      job->curve == SRG_CURVE_X25519 || (job->opcode != OP_ECDH && job->opcode != OP_ECDSA_SIGN))
+    return 1;
+  job->status = TLM_FAULT;
+  job->check = CHECK_NONE;
+  job->end = END_FAULT;
+  return 0;
 }
 
 /* the cost table's figure of a job run to its end, for the self-test */

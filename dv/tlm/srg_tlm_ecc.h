@@ -26,7 +26,8 @@ typedef enum {
   END_KEY_Y_HIGH,
   END_PEER_X_HIGH,
   END_PEER_Y_HIGH,
-  END_INFINITY
+  END_INFINITY,
+  END_FAULT
 } ecc_end_t;
 
 /* HOOKS FROM THE TRANSACTION-LEVEL MODEL */
@@ -53,6 +54,10 @@ void tlm_drop_rsa_records(int first, int length);
 /* TESTBENCH */
 /* Until enabled, ECC opcodes are predicted as UNSUPPORTED, as the release without them does. */
 void tlm_ecc_enable(int on);
+
+/* A fault provoked in the core of a submitted ECDH or ECDSA_SIGN: FAULT, nothing released, and
+   the cost of the FAULT end. Returns 0, or 1 for a job it cannot take. */
+int tlm_ecc_fault(int part, uint32_t tag);
 
 /* the entropy words the next submitted job will take, when the testbench controls them */
 void tlm_ecc_next_entropy(int index, uint64_t word);

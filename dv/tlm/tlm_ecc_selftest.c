@@ -239,6 +239,8 @@ int main(void) {
       {0x11, 1, 0, END_INFINITY, 313078},     {0x11, 2, 0, END_INFINITY, 657590},
       {0x11, 3, 0, END_INFINITY, 1297661},    {0x11, 1, 1, END_INFINITY, 314562},
       {0x11, 2, 1, END_INFINITY, 659660},     {0x11, 3, 1, END_INFINITY, 1300621},
+      {0x12, 1, 0, END_FAULT, 868590},        {0x12, 2, 0, END_FAULT, 1706588},
+      {0x12, 3, 0, END_FAULT, 3218960},       {0x10, 1, 0, END_FAULT, 890124},
   };
   for (int i = 0; i < (int)(sizeof(ends) / sizeof(ends[0])); i++) {
     int64_t cycles = tlm_ecc_end_cost(ends[i].opcode, ends[i].curve, ends[i].digits, ends[i].end);

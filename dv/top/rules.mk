@@ -142,6 +142,8 @@ TOP_TESTS_ECC_LONG := ecc_sign_p384 ecc_sign_p521 ecc_verify_p384 ecc_verify_p52
 TOP_TESTS_ECC_LONG_ONE := ecc_nonce_p384 ecc_nonce_p521
 TOP_TESTS_ECC_CI := ecc_sign_p256 ecc_verify_p256 ecc_ecdh_p256 ecc_x25519 ecc_import ecc_entropy \
   ecc_mixed ecc_part_reset
+TOP_TESTS_ECC_SMALL += ecc_fault
+TOP_TESTS_ECC_CI += ecc_fault
 
 $(TOP_ECC_FIXTURES): dv/top/ecc_fixtures.py
 	@mkdir -p $(@D)

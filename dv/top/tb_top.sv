@@ -284,6 +284,7 @@ module tb_top;
   `include "tb_top_ecc_tests.svh"
   `include "tb_top_keygen_smoke.svh"
   `include "tb_top_keygen_tests.svh"
+  `include "tb_top_fault.svh"
 
   // ENTROPY SOURCE
   // Words come from $urandom, which follows the run's seed. A word is held until it is taken.

@@ -805,6 +805,7 @@
       "ecc_nonce_p521": test_ecc_nonce(CURVE_P521);
       "ecc_mixed": test_ecc_mixed();
       "ecc_part_reset": test_ecc_part_reset();
+      "ecc_fault": test_ecc_fault();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
