@@ -375,8 +375,10 @@ Python's cryptography, and ``make check-ecc-rom`` checks that both generated tab
 - ``X25519`` runs the RFC 7748 ladder with the clamping applied as bits are read, from
   (lambda u : lambda). The imports clamp the stored scalar with ALU word operations.
 - ``ECC_IMPORT`` and ``OP_KG_ECC_PUBLIC`` write d (import only), the public point and the header
-  last, with the header fields from the curve. The key store learns of the record from the queue
-  manager when the job completes with ``OK``.
+  last, with the header fields from the curve. After d and after the point, one transfer writes
+  zeros from a register cleared in the setup up to the end of the field's last slot, so every
+  word of the record is written. The point of P-256 fills its slot and skips that transfer. The
+  key store learns of the record from the queue manager when the job completes with ``OK``.
 
 Values of P-521 that end inside a word (the 521-bit hash and the 585-bit nonce) are masked with
 two one-word long multiplies, because the ALU has no logic operations.
