@@ -606,8 +606,9 @@ Core-busy cycles at the default build (eight PEs, M = 128), scrub included. The 
 were measured by ``make test-core-ecc`` (P-256, X25519) and ``make test-core-ecc-full`` (P-384,
 P-521), each over fifty random keys, and equal ``op_cost``. The P-384 and P-521 figures of
 ``ECC_IMPORT`` and ``OP_KG_ECC_PUBLIC`` include the zero padding of the record fields and come from
-``op_cost`` and the program model, because ``make test-core-ecc-full`` has not been run since. The verify figures are the formula
-above, which the word-level program model of ``make check-programs`` reproduces cycle for cycle.
+``op_cost`` and the program model, because ``make test-core-ecc-full`` has not been run since.
+The verify figures are the formula above, which the word-level program model of ``make
+check-programs`` reproduces cycle for cycle.
 
 .. list-table:: Private operations
    :header-rows: 1
