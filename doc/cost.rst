@@ -489,18 +489,26 @@ and the programs add
                  + 39 lin(m) + 13 constant + 6 modular + 2 mask + invert(L, ones_n) + common
    ECDH          18 product + 3 in(c) + out(c) + 19 + 5 lin(c) + 25 lin(m) + 7 constant
                  + 4 modular + common
-   ECC_IMPORT    18 product + in(c) + keyout(16) + 3 keyout(c) + 23 + 9 lin(c) + 26 lin(m)
-                 + 2 lin(1) + lin(16) + 10 constant + 4 modular + common
-   OP_KG_ECC_PUBLIC  as ECC_IMPORT with 2 keyout(c) + 2 out(c) in place of 3 keyout(c)
+   ECC_IMPORT    18 product + in(c) + keyout(16) + 3 keyout(c) + 24 + 9 lin(c) + 26 lin(m)
+                 + 2 lin(1) + lin(16) + 10 constant + 4 modular + keyout(pad(c))
+                 + keyout(pad(2 c)) + common
+   OP_KG_ECC_PUBLIC  as ECC_IMPORT with 2 keyout(c) + 2 out(c) in place of
+                 3 keyout(c) + keyout(pad(c))
 
-with ``w'`` = ceil((L + 64) / 64). For X25519, with all sizes at m = 8:
+with ``w'`` = ceil((L + 64) / 64) and pad(s) = 16 ceil(s / 16) - s, the zeros written after a
+record field of s words up to the end of its last slot. The zeros come from a register that the
+setup cleared, in one transfer after d and one after the public point. The point of P-256 fills
+its slot, so its padding transfer is skipped and keyout(pad(2 c)) counts as zero there. For X25519,
+with all sizes at m = 8:
 
 .. code-block:: text
 
    base          7 product + QINIT_CYCLES + 1 + out(8) + in(8) + 17 lin(8) + 3 constant + ladder
    X25519        base + in(8) + out(8) + 11 + 11 lin(1) + 3 lmul(1)
-   ECC_IMPORT    base + 14 + lin(8) + 25 lin(1) + 5 lmul(1) + lin(16) + keyout(16) + 2 keyout(8)
-   OP_KG_ECC_PUBLIC  as ECC_IMPORT with out(8) in place of one keyout(8)
+   ECC_IMPORT    base + 14 + lin(8) + 25 lin(1) + 5 lmul(1) + lin(16) + keyout(16) + 4 keyout(8)
+   OP_KG_ECC_PUBLIC  as ECC_IMPORT with out(8) in place of two keyout(8)
+
+The four transfers of eight words are d, its padding, u and its padding.
 
 ``ECDSA_VERIFY`` with ``z`` nonzero digits of (u1, u2) over its L bits uses
 
@@ -596,8 +604,11 @@ Figures
 
 Core-busy cycles at the default build (eight PEs, M = 128), scrub included. The private figures
 were measured by ``make test-core-ecc`` (P-256, X25519) and ``make test-core-ecc-full`` (P-384,
-P-521), each over fifty random keys, and equal ``op_cost``. The verify figures are the formula
-above, which the word-level program model of ``make check-programs`` reproduces cycle for cycle.
+P-521), each over fifty random keys, and equal ``op_cost``. The P-384 and P-521 figures of
+``ECC_IMPORT`` and ``OP_KG_ECC_PUBLIC`` include the zero padding of the record fields and come from
+``op_cost`` and the program model, because ``make test-core-ecc-full`` has not been run since.
+The verify figures are the formula above, which the word-level program model of ``make
+check-programs`` reproduces cycle for cycle.
 
 .. list-table:: Private operations
    :header-rows: 1
@@ -611,26 +622,26 @@ above, which the word-level program model of ``make check-programs`` reproduces 
    * - P-256
      - 890,124
      - 868,628
-     - 868,946
-     - 868,939
+     - 868,978
+     - 868,940
      -
    * - P-384
      - 1,752,968
      - 1,706,638
-     - 1,707,054
-     - 1,707,045
+     - 1,707,107
+     - 1,707,077
      -
    * - P-521
      - 3,314,999
      - 3,219,027
-     - 3,219,571
-     - 3,219,559
+     - 3,219,659
+     - 3,219,601
      -
    * - X25519
      -
      -
-     - 212,849
-     - 212,830
+     - 212,911
+     - 212,861
      - 212,639
 
 .. list-table:: ``ECDSA_VERIFY``
@@ -652,9 +663,11 @@ above, which the word-level program model of ``make check-programs`` reproduces 
 The early ends of the P curves are given below. Those that inputs can reach were measured by
 ``make test-core-ecc`` (P-256) and ``make test-core-ecc-full`` (P-384, P-521), which check the
 used cycles of every job against the program model. The ``FAULT`` ends cannot be reached with
-valid inputs, so they were not run on the core. ``make check-early-ends`` checks every formula
-of the previous section against the program model at two to eight PEs, with the final check
-forced to fail for the ``FAULT`` ends.
+valid inputs. The same targets provoke them on the core by forcing the sequencer's compare flag
+low as the step after the last point check reads it, for ``ECDH``, ``ECDSA_SIGN``,
+``ECC_IMPORT`` and ``OP_KG_ECC_PUBLIC``, and the program model fails the check in the same way.
+``make check-early-ends`` checks every formula of the previous section against the program model
+at two to eight PEs, with the final check forced to fail for the ``FAULT`` ends.
 
 .. list-table:: Early ends
    :header-rows: 1
@@ -723,6 +736,11 @@ forced to fail for the ``FAULT`` ends.
      - 868,715
      - 1,706,777
      - 3,219,227
+
+A P-256 ``ECDSA_SIGN`` whose point check fails uses 890,124 cycles, the cost of a successful
+one (``make test-core-ecc``). At the top level, ``make test-top`` (test ``ecc_fault``) forces the
+check of one P-256 ``ECDH`` to fail on the two-core build (M = 64) and checks its charge of
+868,078 cycles, the ``ECDH`` ``FAULT`` line.
 
 An X25519 job with an all-zero result uses 212,627 cycles (measured by ``make test-core-ecc``). An
 X25519 ``ECC_IMPORT`` that ends with ``FAULT`` uses 212,701 cycles and an ``OP_KG_ECC_PUBLIC``

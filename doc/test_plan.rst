@@ -29,7 +29,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
    * - ``test-core-ecc``
      - ECC operations on one core (P-256 and X25519 in CI, every curve in ``test-core-ecc-full``):
        results against Python's cryptography, exact r and s, the corner cases, equal cycles equal
-       to the cost functions (ten keys a private operation in CI, fifty in the full run);
+       to the cost functions (ten keys a private operation in CI, fifty in the full run), imports
+       over slots that hold another key's words, and the last point check forced to fail;
        ``check-programs`` and ``check-early-ends`` run the programs and the early-end formulas on
        the word-level model
    * - ``test-divstep``
@@ -69,7 +70,10 @@ The testbench also checks on the observation points:
 - every core's hold, from its dispatch cycle to its end report, equals the cycles it reports,
   and each record's charge equals the sum of the holds of its job,
 - every core key-store request comes from the partition that owns the slot,
-- the alarm stays low in every test that does not expect it,
+- the alarm stays low in every test that does not expect it. ``ecc_fault`` forces the last point
+  check of one ``ECDH`` to fail in its core and expects ``FAULT``, no output-slot write, the
+  ``ECDH`` ``FAULT`` charge, the ``POINT`` cause for that partition alone, and the other
+  partition's job on the other core completing as usual,
 - at quiet points, ``BUSY`` and ``CHARGED`` of each partition equal the sum of its records'
   charges plus the cycles of its aborted jobs (``charges``).
 
@@ -504,19 +508,16 @@ These cases come from the design review. The rule for each is in the design or i
 specification, and the directed test is still to be written.
 
 - Two partitions request key generation while one runs an RSA-4096 key generation. The second
-  request's first sub-job starts when the first core frees plus 200 cycles.
-- A signature queued on slots that a generation, an import or a zeroization then rewrites (review
-  case K2). The key store's claims are tested in its unit test and proved in ``claim``, and the
-  statuses of each order are in the specification (``doc/interface.rst``, "Record state and
-  users"), but the top-level sequences are not written yet.
-- An ECC output point off its curve (``FAULT`` and the point alarm), which needs a fault in the
-  core.
+  request's first sub-job starts when the first core frees plus 200 cycles. The same case runs
+  with an RSA-2048 generation (``kg_light_load_long``).
 - A verify failure with ``HALT_ON_ALARM`` set must stop only its partition. A verify failure needs
   a fault in the core, so no top-level test raises one.
 - Zeroization of a record while an import or a signature on it waits for a core.
 
-The other review cases run at the top level: the overflow FIFO at a full quota
-(``overflow_quota``), the import of a composite prime (``composite_import``), a partition reset
+The other review cases run at the top level: a signature queued on slots that a generation, an
+import or a zeroization then rewrites (``kg_rewrite_generation``, ``kg_rewrite_import``,
+``kg_rewrite_zeroize``), an ECC output point that fails its check (``ecc_fault``, by a forced
+compare flag), the overflow FIFO at a full quota (``overflow_quota``), the import of a composite prime (``composite_import``), a partition reset
 while both halves of a signature run and a record write is on the bus (``reset_crt_in_flight``),
 and signatures on every partition of the default and one-core builds (``crt_all``).
 

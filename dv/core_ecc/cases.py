@@ -11,6 +11,7 @@ import argparse
 import random
 import sys
 
+import check_early_ends as early
 import ecc_ref as ref
 import eccseq_model as model
 
@@ -47,13 +48,19 @@ class Writer:
 
     def job(self, name, opcode, curve, stage=(), key=None, entropy=(), status='OK',
             result=0, out=None, key_writes=None, private=False, on_model=True, refuse=False,
-            abort=0):
+            abort=0, fault=False):
         """Runs the case on the model, checks it against the expected values and writes it.
         Random private jobs after the first of their kind skip the model, since their cycles
         are those of the first, and the testbench checks their results."""
         expected_out = out or {}
         cached = self.private_cycles.get((opcode, curve))
-        if on_model or cached is None:
+        if fault:
+            run = early.run_fault_job(opcode, curve, stage=stage, key=key, entropy=entropy)
+            program_cycles = run['cycles']
+            written_keys = run['key_writes']
+            if run['status'] != status or run['out'] != expected_out:
+                sys.exit(f'cases: {name}: model gives {run["status"]}, expected {status}')
+        elif on_model or cached is None:
             run = model.run(opcode, curve, stage=stage, key=key, entropy=entropy,
                             refuse_key=refuse)
             if run['status'] != status or run['result'] != result:
@@ -88,6 +95,8 @@ class Writer:
             self.lines.append('refuse')
         if abort:
             self.lines.append(f'abort {abort}')
+        if fault:
+            self.lines.append('fault')
         self.lines += [f'stage {v:x}' for v in stage]
         for index, v in sorted((key or {}).items()):
             self.lines.append(f'key {index} {v:x}')
@@ -113,21 +122,56 @@ def out_words(values, w):
 
 
 def public_writes(curve, d, qx, qy, imported):
+    """Record words an import or a key-generation public key writes. Every field is written to
+    the end of its last slot, with zeros after the value."""
     c = ref.curve(curve)
     w = c['host']
+    slots = {'P256': 3, 'P384': 4, 'P521': 6, 'X25519': 3}[curve]
     writes = {}
     if imported:
+        writes.update({i: 0 for i in range(8, c['key_q'])})
         writes.update(record_of(curve, d))
+    writes.update({i: 0 for i in range(c['key_q'], 8 * slots)})
     for i, v in enumerate(ref.words(qx, w)):
         writes[c['key_q'] + i] = v
     if qy is not None:
         for i, v in enumerate(ref.words(qy, w)):
             writes[c['key_q'] + w + i] = v
-    slots = {'P256': 3, 'P384': 4, 'P521': 6, 'X25519': 3}[curve]
     writes.update({i: 0 for i in range(8)})
     writes[0] = c['kind'] | (c['bits'] << 8)
     writes[1] = slots
     return writes
+
+
+def old_record_cases(out, curve, rng):
+    """An import and a key-generation public key over slots that still hold another key's
+    words. Every word the job owns must come back as the new key or as zero."""
+    c = ref.curve(curve)
+    w = c['host']
+    slots = {'P256': 3, 'P384': 4, 'P521': 6, 'X25519': 3}[curve]
+    pattern = {i: 0xa5a5_0000_0000_5a5a | (i << 16) for i in range(8 * slots)}
+    if curve == 'X25519':
+        scalar = rng.getrandbits(256)
+        d, qx, qy = ref.clamp(scalar), ref.x25519_public(scalar), None
+        stage = ref.words(scalar, 4)
+        entropy = [rng.getrandbits(64) for _ in range(4)]
+        out_point = out_words((qx,), 4)
+    else:
+        d = rng.randrange(1, c['n'])
+        qx, qy = ref.public_point(curve, d)
+        stage = ref.words(d, w)
+        entropy = [rng.getrandbits(64)]
+        out_point = out_words((qx, qy), w)
+    writes = public_writes(curve, d, qx, qy, True)
+    if sorted(writes) != list(range(8 * slots)):
+        sys.exit(f'cases: {curve} import over an old record leaves words unwritten')
+    out.job(f'{curve} import over an old record', 'ECC_IMPORT', curve, stage=stage, key=pattern,
+            entropy=entropy, key_writes=writes, private=True)
+    record = dict(pattern)
+    record.update(record_of(curve, d))
+    out.job(f'{curve} keygen public over an old record', 'KG_ECC_PUBLIC', curve, key=record,
+            entropy=entropy, out=out_point, key_writes=public_writes(curve, d, qx, qy, False),
+            private=True)
 
 
 def p_cases(out, curve, rng, count):
@@ -248,6 +292,20 @@ def p_cases(out, curve, rng, count):
         out.job(f'{curve} verify key {label}', 'ECDSA_VERIFY', curve, stage=stage,
                 status='POINT_INVALID')
 
+    # the final point check forced to fail in the core: FAULT, and nothing written
+    d = rng.randrange(1, n)
+    record = record_of(curve, d)
+    px, py = ref.public_point(curve, rng.randrange(1, n))
+    e = rng.getrandbits(c['L'])
+    faults = (('ECDH', ref.words(px, w) + ref.words(py, w), record, [rng.getrandbits(64)]),
+              ('ECDSA_SIGN', ref.words(e, w), record,
+               [rng.getrandbits(64) for _ in range(c['nonce_words'] + 1)]),
+              ('ECC_IMPORT', ref.words(d, w), None, [rng.getrandbits(64)]),
+              ('KG_ECC_PUBLIC', (), record, [rng.getrandbits(64)]))
+    for opcode, stage, key, entropy in faults:
+        out.job(f'{curve} {opcode} point fault', opcode, curve, stage=stage, key=key,
+                entropy=entropy, status='FAULT', key_writes={}, fault=True)
+
     # key-generation public key from a record out of range
     for label, value in (('zero', 0), ('n', n)):
         out.job(f'{curve} keygen public {label}', 'KG_ECC_PUBLIC', curve,
@@ -346,11 +404,14 @@ def main():
     if args.set == 'ci':
         p_cases(out, 'P256', rng, 1)
         x_cases(out, rng, 4)
+        for curve in ('P256', 'X25519'):
+            old_record_cases(out, curve, rng)
         private_runs(out, 'P256', rng, args.private)
         private_runs(out, 'X25519', rng, args.private)
     else:
         for curve in ('P384', 'P521'):
             p_cases(out, curve, rng, 1)
+            old_record_cases(out, curve, rng)
         for curve in ('P256', 'X25519', 'P384', 'P521'):
             private_runs(out, curve, rng, args.private)
     with open(args.out, 'w') as handle:

@@ -867,6 +867,10 @@
       fork
         test_ecc_part_reset();
       join
+      "ecc_fault":
+      fork
+        test_ecc_fault();
+      join
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
