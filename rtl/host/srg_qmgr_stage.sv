@@ -58,7 +58,6 @@ module srg_qmgr_stage
   localparam int unsigned OpndRamW = 3 * (AXI_ADDR_W + WORDS_W);
   localparam int unsigned StageRamDepth = NumParts * STAGE_WORDS;
   localparam int unsigned StageRamAddrW = $clog2(StageRamDepth);
-  localparam int unsigned OrderW = $clog2(JOB_SLOTS + 1);
   localparam int unsigned OutstandingW = $clog2(READ_IDS + 1);  // bursts of one job in flight
 
   typedef struct packed {
@@ -70,17 +69,28 @@ module srg_qmgr_stage
     words_t    src2_words;
   } opnd_rec_t;
 
-  typedef struct packed {
-    logic               valid;
-    job_idx_t           job;
-    logic [RegionW-1:0] span;
-    logic               freed;
-  } order_t;
-
   function automatic stage_ram_addr_t region_addr(part_id_t part, logic [RegionW-1:0] offset);
     // 192 = 128 + 64
     return stage_ram_addr_t'({part, 7'd0}) + stage_ram_addr_t'({part, 6'd0})
         + stage_ram_addr_t'(offset);
+  endfunction
+
+  // words from origin up to the tail, a full ring when the two meet
+  function automatic logic [RegionW-1:0] ring_distance(logic [RegionW-1:0] origin,
+                                                       logic [RegionW-1:0] tail);
+    return (tail > origin) ? tail - origin : RegionW'(STAGE_WORDS) - origin + tail;
+  endfunction
+
+  function automatic logic [JOB_SLOTS-1:0] oldest_of(logic [JOB_SLOTS-1:0] held,
+                                                     logic [JOB_SLOTS-1:0][JOB_SLOTS-1:0] older);
+    logic [JOB_SLOTS-1:0] first;
+    for (int i = 0; i < JOB_SLOTS; i++) begin
+      first[i] = held[i];
+      for (int k = 0; k < JOB_SLOTS; k++) begin
+        if (k != i && held[k] && !older[i][k]) first[i] = 1'b0;
+      end
+    end
+    return first;
   endfunction
 
   // PER JOB STATE
@@ -91,11 +101,13 @@ module srg_qmgr_stage
   status_e     [    NumParts-1:0][JOB_SLOTS-1:0]      status_q;
 
   // PER PARTITION RING
-  logic        [    NumParts-1:0][  RegionW-1:0]      tail_q;
-  logic        [    NumParts-1:0][  RegionW-1:0]      used_q;
-  order_t      [    NumParts-1:0][JOB_SLOTS-1:0]      order_q;
-  logic        [    NumParts-1:0][JOB_IDX_W-1:0]      head_q;
-  logic        [    NumParts-1:0][   OrderW-1:0]      count_q;
+  // Only the oldest slot that still holds words bounds the used part of the ring, so released
+  // slots need no entry of their own. Slots placed with no words are never held.
+  logic        [    NumParts-1:0][  RegionW-1:0]                 tail_q;
+  logic        [    NumParts-1:0][  RegionW-1:0]                 used_q;
+  logic        [    NumParts-1:0][JOB_SLOTS-1:0]                 held_q;
+  logic        [    NumParts-1:0][JOB_SLOTS-1:0][  RegionW-1:0]  origin_q;  // tail before placement
+  logic        [    NumParts-1:0][JOB_SLOTS-1:0][JOB_SLOTS-1:0]  older_q;  // [i][j]: i placed first
 
   // OPERAND RECORDS
   logic                                               opnd_re;
@@ -130,25 +142,25 @@ module srg_qmgr_stage
   // fit before the end of the region, at word 0 with the tail words left unused.
   logic     [NumParts-1:0]              eligible;
   job_idx_t [NumParts-1:0]              cand_job;
+  logic     [NumParts-1:0][RegionW-1:0] cand_tail;
   logic     [NumParts-1:0][RegionW-1:0] cand_base;
   logic     [NumParts-1:0][RegionW-1:0] cand_span;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      logic [RegionW-1:0] tail;
       logic [RegionW-1:0] need;
       cand_job[p] = '0;
       for (int j = JOB_SLOTS - 1; j >= 0; j--) begin
         if (pending_i[p][j]) cand_job[p] = job_idx_t'(j);
       end
-      tail = (count_q[p] == '0) ? '0 : tail_q[p];
+      cand_tail[p] = (held_q[p] == '0) ? '0 : tail_q[p];
       need = RegionW'(words_q[p][cand_job[p]]);
-      if (tail + need <= RegionW'(STAGE_WORDS)) begin
-        cand_base[p] = tail;
+      if (cand_tail[p] + need <= RegionW'(STAGE_WORDS)) begin
+        cand_base[p] = cand_tail[p];
         cand_span[p] = need;
       end else begin
         cand_base[p] = '0;
-        cand_span[p] = RegionW'(STAGE_WORDS) - tail + need;
+        cand_span[p] = RegionW'(STAGE_WORDS) - cand_tail[p] + need;
       end
       eligible[p] = (|pending_i[p]) && !part_reset_i[p]
           && (used_q[p] + cand_span[p] <= RegionW'(STAGE_WORDS));
@@ -301,9 +313,9 @@ module srg_qmgr_stage
       status_q <= '0;
       tail_q <= '0;
       used_q <= '0;
-      order_q <= '0;
-      head_q <= '0;
-      count_q <= '0;
+      held_q <= '0;
+      origin_q <= '0;
+      older_q <= '0;
     end else begin
       if (rec_valid_i) begin
         words_q[rec_part_i][rec_job_i] <= words_t'(RegionW'(rec_i.src0_words)
@@ -311,9 +323,11 @@ module srg_qmgr_stage
       end
 
       for (int p = 0; p < NumParts; p++) begin
-        logic pop;
-        logic push;
-        logic [RegionW-1:0] used;
+        logic                 place;
+        logic [JOB_SLOTS-1:0] kept;
+        logic [JOB_SLOTS-1:0] first;
+        logic [  RegionW-1:0] tail;
+        logic [  RegionW-1:0] origin;
 
         for (int j = 0; j < JOB_SLOTS; j++) begin
           logic inc;
@@ -338,39 +352,33 @@ module srg_qmgr_stage
           end
         end
 
-        // release in allocation order
-        for (int k = 0; k < JOB_SLOTS; k++) begin
-          if (order_q[p][k].valid && !order_q[p][k].freed && free_i[p][order_q[p][k].job]) begin
-            order_q[p][k].freed <= 1'b1;
+        // release and placement
+        place  = start && pick_part == part_id_t'(p) && cand_span[p] != '0;
+        kept   = held_q[p] & ~free_i[p];
+        first  = oldest_of(kept, older_q[p]);
+        tail   = tail_q[p];
+        origin = cand_tail[p];
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (first[j]) origin = origin_q[p][j];
+        end
+        if (start && pick_part == part_id_t'(p)) begin
+          tail = cand_base[p] + RegionW'(words_q[p][cand_job[p]]);
+        end
+        if (place) begin
+          origin_q[p][cand_job[p]] <= cand_tail[p];
+          for (int i = 0; i < JOB_SLOTS; i++) begin
+            older_q[p][i][cand_job[p]] <= 1'b1;
+            older_q[p][cand_job[p]][i] <= 1'b0;
           end
         end
-        pop  = (count_q[p] != '0) && order_q[p][head_q[p]].freed;
-        push = start && pick_part == part_id_t'(p);
-        used = used_q[p];
-        if (pop) begin
-          order_q[p][head_q[p]].valid <= 1'b0;
-          head_q[p] <= head_q[p] + 1'b1;
-          used = used - order_q[p][head_q[p]].span;
-        end
-        if (push) begin
-          order_q[p][job_idx_t'(head_q[p]+job_idx_t'(count_q[p]))] <= '{
-              valid: 1'b1,
-              job: cand_job[p],
-              span: cand_span[p],
-              freed: 1'b0
-          };
-          tail_q[p] <= cand_base[p] + RegionW'(words_q[p][cand_job[p]]);
-          used = used + cand_span[p];
-        end
-        used_q[p]  <= used;
-        count_q[p] <= count_q[p] + OrderW'(push) - OrderW'(pop);
+        tail_q[p] <= tail;
+        used_q[p] <= (kept != '0 || place) ? ring_distance(origin, tail) : '0;
+        held_q[p] <= kept | (place ? JOB_SLOTS'(1) << cand_job[p] : '0);
 
         if (part_reset_i[p]) begin
           tail_q[p] <= '0;
           used_q[p] <= '0;
-          order_q[p] <= '0;
-          head_q[p] <= '0;
-          count_q[p] <= '0;
+          held_q[p] <= '0;
           outstanding_q[p] <= '0;
           issued_q[p] <= '0;
         end
@@ -500,6 +508,10 @@ module srg_qmgr_stage
   for (genvar p = 0; p < NumParts; p++) begin : g_ring_assert
     a_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[p] <= RegionW'(STAGE_WORDS));
+
+    a_place_unheld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start && pick_part == part_id_t'(p) && cand_span[p] != '0 |-> !held_q[p][cand_job[p]]);
   end
 
 `endif
