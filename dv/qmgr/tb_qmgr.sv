@@ -1239,6 +1239,45 @@ module tb_qmgr
   bit slot_pending_release[NC][2];
   result_t offers[$];
   int jobs_run = 0;
+  bit hold_tags[int unsigned];  // results kept back until released
+  result_t held_offers[$];
+
+  // STAGING OVERLAP CHECK
+  // Every staged job keeps its words from its first staging read until its result is taken.
+  typedef struct {
+    int base;
+    int words;
+  } staged_t;
+
+  staged_t staged_live[NP][int];
+
+  task automatic note_staged(int p, int job_id, int base, int words);
+    staged_t live[int];
+    live = staged_live[p];
+    foreach (live[k]) begin
+      if (words != 0 && live[k].words != 0 && base < live[k].base + live[k].words
+          && live[k].base < base + words) begin
+        fail($sformatf(
+             "partition %0d staging %0d+%0d overlaps %0d+%0d",
+             p,
+             base,
+             words,
+             live[k].base,
+             live[k].words
+             ));
+      end
+    end
+    staged_live[p][job_id] = '{base: base, words: words};
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP; p++) staged_live[p].delete();
+    end else begin
+      if (result_valid && result_ready) staged_live[result.part].delete(int'(result.job_id));
+      for (int p = 0; p < NP; p++) if (part_reset[p]) staged_live[p].delete();
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1366,6 +1405,7 @@ module tb_qmgr
           total = info.words[0] + info.words[1] + info.words[2];
           if (info.part != int'(j.part)) fail("staged job in the wrong partition");
           if (info.opcode != j.opcode || info.size != int'(j.size_bits)) fail("job fields differ");
+          note_staged(int'(j.part), int'(j.job_id), int'(j.stage_base), total);
         end
         if (i + 1 >= total) break;
       end
@@ -1402,11 +1442,14 @@ module tb_qmgr
       // and a failed one frees it at once.
       begin
         bit has_data;
+        result_t offer;
         has_data = (is_ecc(info.opcode) || info.opcode == OP_RSA_KEYGEN) ?
             info.core_status == ST_OK : info.dst_words != 0;
-        offers.push_back('{part: j.part, job_id: j.job_id, core: core_id_t'(c),
-                         has_data: has_data, slot: slot[0], status: info.core_status,
-                         result: info.result, charged: 48'(charge_of(tag))});
+        offer = '{part: j.part, job_id: j.job_id, core: core_id_t'(c), has_data: has_data,
+                  slot: slot[0], status: info.core_status, result: info.result,
+                  charged: 48'(charge_of(tag))};
+        if (hold_tags.exists(tag)) held_offers.push_back(offer);
+        else offers.push_back(offer);
         if (!has_data) slot_busy[c][slot] = 1'b0;
       end
       jobs_run++;
@@ -1879,6 +1922,43 @@ module tb_qmgr
       auto_resume[PC] = 1'b1;
       wait_all_done(20000);
       $display("qmgr: pause at validation done at cycle %0d", cycle);
+    end
+
+    // A long job holds the head of the staging ring while the jobs placed behind it finish and
+    // their slots are fetched again, so placements outnumber the job slots.
+    begin
+      int unsigned held_tag;
+      int unsigned later[$];
+      int finished;
+      int last_change;
+      build_job(PA, OP_RSA_KEYGEN, 512, K_OK, 1'b0, held_tag);
+      hold_tags[held_tag] = 1'b1;
+      for (int k = 0; k < 24; k++) begin
+        int unsigned tag;
+        build_job(PA, OP_ECDSA_VERIFY, 0, K_OK, 1'b0, tag, CURVE_P256);
+        later.push_back(tag);
+      end
+      ring_doorbell(PA);
+      finished = 0;
+      last_change = cycle;
+      while (cycle - last_change < 5000) begin
+        int count;
+        @(posedge clk);
+        count = 0;
+        foreach (later[k]) if (jobs[later[k]].done) count++;
+        if (count != finished) begin
+          finished = count;
+          last_change = cycle;
+        end
+      end
+      $display("qmgr: %0d jobs finished behind a held ring head", finished);
+      if (held_offers.size() != 1) fail("the long job's result was not held");
+      // e and nine verifies of 20 words fit in the 192 words, a tenth would overlap e
+      if (finished != 9) fail("jobs placed behind the held ring head");
+      while (held_offers.size() > 0) offers.push_back(held_offers.pop_front());
+      hold_tags.delete();
+      wait_all_done(100000);
+      $display("qmgr: held ring head done at cycle %0d", cycle);
     end
 
     // FINAL CHECKS
