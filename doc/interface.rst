@@ -484,10 +484,13 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
 - Jobs of one partition may complete out of order. Each completion record is written at
   ``CQ_TAIL``, then ``CQ_TAIL`` advances, then the completion interrupt status bit is set. A record
   is written only after every result write of its job has its write response.
-- The block fetches a descriptor only when the partition has fewer jobs in flight than its quota,
-  the staging region has room for the job's operands, and the completion ring has room for a record
-  for every job in flight plus this one (records in the ring + jobs in flight + 2 <= ring size). A
-  completion therefore never waits for ring space.
+- The block fetches a descriptor only when the partition has fewer jobs in flight than its quota
+  and the completion ring has room for a record for every job in flight plus this one (records in
+  the ring + jobs in flight + 2 <= ring size). A completion therefore never waits for ring space.
+- A validated job whose operands do not fit in the free part of its partition's staging region
+  waits until older jobs of the partition release theirs. Staging is freed in placement order, so
+  a job that keeps its staged words for long (the e word of an ``RSA_KEYGEN``) holds back the
+  staging of the partition's later jobs, never another partition's.
 - The descriptor read of a partition whose ring has just become non-empty is issued two cycles after
   the ``SQ_TAIL`` write when no other partition is waiting, and each partition ahead of it in round
   robin adds at most two cycles plus any ``ARREADY`` stall.
