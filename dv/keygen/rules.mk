@@ -20,9 +20,9 @@ $(KEYGEN_BUILD)/keygen.f: FORCE
 	@{ echo +incdir+dv/keygen; cat dv/keygen/keygen_base.f $(KEYGEN_DIVSTEP) dv/keygen/keygen_rtl.f; \
 	  echo dv/keygen/kg_monitor.sv; echo dv/keygen/tb_keygen.sv; } | awk '!seen[$$0]++' > $@
 
-$(KEYGEN_ECC).so: dv/keygen/kg_ecc.c
+$(KEYGEN_ECC).so: dv/keygen/kg_ecc.c dv/keygen/kg_bignum.c
 	@mkdir -p $(@D)
-	$(KEYGEN_CC) $(KEYGEN_CFLAGS) -shared $< -lcrypto -o $@
+	$(KEYGEN_CC) $(KEYGEN_CFLAGS) -shared $^ -lcrypto -o $@
 
 $(KEYGEN_BUILD)/cases/rsa_e3.hex: dv/keygen/keygen_cases.py
 	@mkdir -p $(@D)

@@ -39,10 +39,10 @@ module tb_keygen;
     end
   end
 
-  task automatic fail(string message);
+  function automatic void fail(string message);
     errors++;
     $display("tb_keygen: ERROR at cycle %0d: %s", cycle, message);
-  endtask
+  endfunction
 
   // FRAME
   frame_phase_t frame;
@@ -239,13 +239,51 @@ module tb_keygen;
   endfunction
 
   // ARITHMETIC FOR THE CORE MODELS
+  // Remainders of 8,192-bit numbers are taken in C, because Verilator refuses a divide that wide.
+  // An unknown operand or a zero modulus gives an unknown result, as the operator does.
+  typedef bit [$bits(big_t)-1:0] big_bits_t;
+
+  import "DPI-C" function void kg_big_mod(
+    output big_bits_t result,
+    input big_bits_t value,
+    input big_bits_t modulus,
+    input int width
+  );
+  import "DPI-C" function void kg_big_mul_mod(
+    output big_bits_t result,
+    input big_bits_t left,
+    input big_bits_t right,
+    input big_bits_t modulus,
+    input int width
+  );
+  import "DPI-C" function void kg_big_mod_pow(
+    output big_bits_t result,
+    input big_bits_t base,
+    input big_bits_t exponent,
+    input big_bits_t modulus,
+    input int bits,
+    input int width
+  );
+
+  function automatic big_t big_mod(big_t value, big_t modulus);
+    big_bits_t result;
+    if ($isunknown({value, modulus}) || modulus == '0) return 'x;
+    kg_big_mod(result, value, modulus, $bits(big_t));
+    return result;
+  endfunction
+
+  function automatic big_t big_mul_mod(big_t left, big_t right, big_t modulus);
+    big_bits_t result;
+    if ($isunknown({left, right, modulus}) || modulus == '0) return 'x;
+    kg_big_mul_mod(result, left, right, modulus, $bits(big_t));
+    return result;
+  endfunction
+
+  // square and multiply over the low bits of the exponent
   function automatic big_t mod_pow(big_t base, big_t exponent, big_t modulus, int bits);
-    big_t result = 1;
-    base = base % modulus;
-    for (int bit_index = bits - 1; bit_index >= 0; bit_index--) begin
-      result = (result * result) % modulus;
-      if (exponent[bit_index]) result = (result * base) % modulus;
-    end
+    big_bits_t result;
+    if ($isunknown({base, exponent, modulus}) || modulus == '0) return 'x;
+    kg_big_mod_pow(result, base, exponent, modulus, bits, $bits(big_t));
     return result;
   endfunction
 
@@ -267,11 +305,11 @@ module tb_keygen;
     end
     witness = '0;
     for (int index = 0; index < 4; index++) witness = (witness << 32) | big_t'($urandom);
-    witness = 2 + witness % (candidate - 3);
+    witness = 2 + big_mod(witness, candidate - 3);
     x = mod_pow(witness, odd, candidate, bits);
     probable = x == 1 || x == candidate - 1;
     for (int step = 1; step < shift; step++) begin
-      x = (x * x) % candidate;
+      x = big_mul_mod(x, x, candidate);
       probable |= x == candidate - 1;
     end
     return probable ? 8'd1 : 8'd0;
@@ -416,12 +454,12 @@ module tb_keygen;
             modulus = p * q;
             write_field(slot + 1 + 5 * half_slots + full_slots, 2 * half_words, modulus);
             // consistency: qinv q = 1 mod p, and a CRT signature verified against N
-            message = big_t'({$urandom, $urandom}) % modulus;
+            message = big_mod(big_t'({$urandom, $urandom}), modulus);
             s_p = mod_pow(message, dp, p, int'(job.job.size_bits) / 2);
             s_q = mod_pow(message, dq, q, int'(job.job.size_bits) / 2);
-            h = (qinv * ((s_p + p - (s_q % p)) % p)) % p;
+            h = big_mul_mod(qinv, big_mod(s_p + p - big_mod(s_q, p), p), p);
             signature = s_q + q * h;
-            if ((qinv * q) % p != 1 || mod_pow(signature, exponent, modulus, 32) != message) begin
+            if (big_mul_mod(qinv, q, p) != 1 || mod_pow(signature, exponent, modulus, 32) != message) begin
               report.status = ST_KEY_INVALID;
               record.status = ST_KEY_INVALID;
             end else begin
