@@ -13,10 +13,8 @@ COV_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 COV_RUN_FLAGS = +verilator+seed+$(COV_SEED) +verilator+rand+reset+2
 
 # name, file list, top, extra build arguments
-# The key generator's own testbench is not in the set, because its models divide 8,192-bit
-# numbers, which Verilator refuses.
 COV_BENCHES := common mmul2 mmul8 bnalu core core_ecc qmgr regs keystore entropy sched guard divstep \
-  top
+  keygen top
 COV_common   := dv/common/tb.f tb_common
 COV_mmul2     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=2 $(MMUL_DEFINES) $(abspath $(MODEL_LIB))
 COV_mmul8     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=8 $(MMUL_DEFINES) $(abspath $(MODEL_LIB))
@@ -30,6 +28,8 @@ COV_sched    := dv/sched/sched.f tb_sched
 COV_guard    := dv/guard/guard.f tb_guard
 COV_divstep   = $(DIVSTEP_FILES) $(DIVSTEP_TOP)
 COV_core_ecc  = $(CORE_ECC_FILES) $(CORE_ECC_TOP)
+COV_keygen    = $(KEYGEN_BUILD)/keygen.f tb_keygen $(abspath $(KEYGEN_ECC).so) \
+  -LDFLAGS -Wl,-rpath,$(abspath $(KEYGEN_BUILD))
 COV_top       = dv/top/tb_top.f tb_top $(abspath $(TOP_TLM_LIB).so) \
   -LDFLAGS -Wl,-rpath,$(abspath $(TOP_BUILD))
 
@@ -53,11 +53,13 @@ COV_RUNS_sched    := pass
 COV_RUNS_guard    := pass
 COV_RUNS_divstep  := pass
 COV_RUNS_core_ecc := pass
+COV_RUNS_keygen   := pass
 COV_RUNS_top       = $(COV_TOP_TESTS)
 COV_ARGS_bnalu      = +vectors=$(abspath $(BNALU_BUILD)/vectors.hex)
 COV_ARGS_core       = +cases=$(abspath $(CORE_TB_BUILD)/cases_ci.txt)
 COV_ARGS_divstep    = +cases=$(abspath $(DIVSTEP_CASES))
 COV_ARGS_core_ecc   = +cases=$(abspath $(CORE_ECC_BUILD)/cases_ci.txt)
+COV_ARGS_keygen     = +cases=$(abspath $(COV_KEYGEN_CASES))
 COV_ARGS_top        = +test=$(1) +fixtures=$(abspath $(TOP_FIXTURES)) \
   +ecc_fixtures=$(abspath $(TOP_ECC_FIXTURES)) $(TOP_SIM_ARGS)
 COV_PASS_common     := ^tb_common: PASS
@@ -73,6 +75,7 @@ COV_PASS_sched      := ^sched: [0-9]* passed, 0 failed
 COV_PASS_guard      := ^guard: [0-9]* passed, 0 failed
 COV_PASS_divstep    := ^divstep: [0-9]* passed, 0 failed
 COV_PASS_core_ecc   := ^core_ecc: [0-9]* jobs, [0-9]* passed, 0 failed
+COV_PASS_keygen     := ^keygen: [0-9]* passed, 0 failed
 COV_PASS_top         = ^$(1): [0-9]* passed, 0 failed
 
 # Inputs made by other rules. They are made from the recipe, because those rules are read after
@@ -83,7 +86,16 @@ COV_INPUTS_core    = $(MODEL_LIB) $(CORE_TB_BUILD)/cases_ci.txt
 COV_INPUTS_bnalu   = $(BNALU_BUILD)/vectors.hex
 COV_INPUTS_divstep = $(DIVSTEP_CASES)
 COV_INPUTS_core_ecc = $(CORE_ECC_BUILD)/cases_ci.txt
+COV_INPUTS_keygen  = $(KEYGEN_BUILD)/keygen.f $(KEYGEN_ECC).so $(COV_KEYGEN_CASES)/rsa_e3.hex
 COV_INPUTS_top     = $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_TLM_LIB).so
+
+# The key generator's run writes its keys into the case folder, so it has a folder apart from
+# the one of test-keygen.
+COV_KEYGEN_CASES := $(COV_BUILD)/keygen/cases
+
+$(COV_KEYGEN_CASES)/rsa_e3.hex: dv/keygen/keygen_cases.py
+	@mkdir -p $(@D)
+	$(KEYGEN_PYTHON) $< cases $(@D) --seed $(KEYGEN_SEED)
 
 # One build per testbench, then one target per run, so that runs of one testbench can go in
 # parallel.
