@@ -445,6 +445,7 @@ module tb_keygen;
           end
           OP_KG_RSA_PREP: begin
             big_t dp, dq, qinv, exponent, message, s_p, s_q, h, signature;
+            logic consistent;
             p = read_field(slot + 1, half_words);
             q = read_field(slot + 1 + half_slots, half_words);
             dp = read_field(slot + 1 + 2 * half_slots, half_words);
@@ -459,7 +460,9 @@ module tb_keygen;
             s_q = mod_pow(message, dq, q, int'(job.job.size_bits) / 2);
             h = big_mul_mod(qinv, big_mod(s_p + p - big_mod(s_q, p), p), p);
             signature = s_q + q * h;
-            if (big_mul_mod(qinv, q, p) != 1 || mod_pow(signature, exponent, modulus, 32) != message) begin
+            consistent = big_mul_mod(qinv, q, p) == 1;
+            consistent &= mod_pow(signature, exponent, modulus, 32) == message;
+            if (!consistent) begin
               report.status = ST_KEY_INVALID;
               record.status = ST_KEY_INVALID;
             end else begin
