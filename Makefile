@@ -18,7 +18,7 @@ ci: lint test elab mutants
 
 # Tests that are known to fail stay in the suite. They run, their outcome is printed, and they do
 # not stop the run. Each one has a line in the known-issues list of README.md.
-KNOWN_FAILING := $(TOP_KNOWN_FAILING)
+KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
 
 .PHONY: test
 test: $(filter-out $(KNOWN_FAILING),$(TESTS))

@@ -42,6 +42,20 @@ $(KEYGEN_BUILD)/cases/keys.txt: $(KEYGEN_ECC).so $(KEYGEN_BUILD)/cases/rsa_e3.he
 test-keygen: $(KEYGEN_BUILD)/cases/keys.txt
 	$(KEYGEN_PYTHON) dv/keygen/keygen_cases.py check $< --expect-dir $(KEYGEN_BUILD)/cases
 
+# Partition resets in the executor's steps, a run of its own because it writes no keys and stops
+# on the first assertion that fails.
+.PHONY: test-keygen-resets
+TESTS += test-keygen-resets
+KEYGEN_KNOWN_FAILING := test-keygen-resets
+
+test-keygen-resets: $(KEYGEN_ECC).so $(KEYGEN_BUILD)/keygen.f
+	@mkdir -p $(KEYGEN_BUILD)/resets
+	$(call sim_run,$(KEYGEN_BUILD)/keygen.f,tb_keygen,$(KEYGEN_SEED),$(SIM_DPI_LIB) $(KEYGEN_ECC) \
+	  +cases=$(KEYGEN_BUILD)/resets +test=reset_in_steps) > $(KEYGEN_BUILD)/resets/sim.log 2>&1 \
+	  || { tail -40 $(KEYGEN_BUILD)/resets/sim.log; exit 1; }
+	grep -a "^tb_keygen\|^keygen:" $(KEYGEN_BUILD)/resets/sim.log
+	grep -aq "^keygen: [0-9]* passed, 0 failed" $(KEYGEN_BUILD)/resets/sim.log
+
 # The unit alone against the engine's ports, for a tree without the engine. With the engine it is
 # in LINT_UNITS.
 lint-keygen:

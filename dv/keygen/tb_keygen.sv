@@ -758,6 +758,7 @@ module tb_keygen;
     if (only == "" || only == "entropy_fail") test_entropy_fail();
     if (only == "" || only == "not_owned") test_not_owned();
     if (only == "" || only == "bad_exponent") test_bad_exponent();
+    if (only == "reset_in_steps") test_reset_in_steps();
     check_divstep();
     foreach (step_longest[name]) begin
       $display("tb_keygen: longest step %s %0d cycles", name, step_longest[name]);

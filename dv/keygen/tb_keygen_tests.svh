@@ -269,3 +269,65 @@ task automatic check_divstep();
     fail("fewer than 50 inputs for the 32-bit inversion");
   end
 endtask
+
+// RESETS IN EXECUTOR STEPS
+// Partition 5 is reset in every executor step that can stop early, at a divstep response, in
+// a result write and while the final sub-job runs. Each time the record must be zeroized and
+// nothing completed or installed.
+function automatic logic step_reached(string target, int part);
+  if (target == "final") begin
+    return u_dut.context_q[part].step == STEP_FINAL && u_dut.context_q[part].out;
+  end
+  if (!u_dut.exec_busy || int'(u_dut.exec_part_q) != part) return 1'b0;
+  if (target == "DV_WAIT") return u_dut.u_exec.u_div.state_q.name() == target;
+  if (target == "DV_RESULT_WRITE") begin
+    return u_dut.u_exec.u_div.state_q.name() == target && u_dut.u_exec.ticket_q.step == STEP_QINV;
+  end
+  return u_dut.u_exec.state_q.name() == target;
+endfunction
+
+task automatic test_reset_in_steps();
+  string targets[] = '{
+      "EX_CLEAR",
+      "EX_DRAW_TAKE",
+      "EX_SIEVE_READ",
+      "EX_SIEVE_REF",
+      "DV_WAIT",
+      "DV_RESULT_WRITE",
+      "EX_SWAP_READ_A",
+      "EX_HEADER",
+      "final"
+  };
+  int errors_at_start;
+  errors_at_start = errors;
+  assign_slots(300, 14, 5);
+  foreach (targets[index]) begin
+    int unsigned waited;
+    installs[5] = 0;
+    request(5, OP_RSA_KEYGEN, 512, CURVE_NONE, 300, 32'd65537);
+    waited = 0;
+    while (!step_reached(targets[index], 5) && waited < 1_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!step_reached(targets[index], 5)) begin
+      fail($sformatf("reset_in_steps: %s never reached", targets[index]));
+    end
+    reset_seen[5] = 1'b1;
+    part_reset[5] <= 1'b1;
+    repeat (4) @(posedge clk);
+    part_reset[5] <= 1'b0;
+    wait_free(5);
+    if (!part_idle[5]) fail($sformatf("reset_in_steps: partition 5 busy after %s", targets[index]));
+    check_zero(5, 300, 14);
+    for (int position = completions.size() - 1; position >= 0; position--) begin
+      if (completions[position].part == part_id_t'(5)) begin
+        fail($sformatf("reset_in_steps: completion after a reset in %s", targets[index]));
+        completions.delete(position);
+      end
+    end
+    if (installs[5] != 0) fail($sformatf("reset_in_steps: install after %s", targets[index]));
+    reset_seen[5] = 1'b0;
+  end
+  finish_test("reset_in_steps", errors_at_start);
+endtask
