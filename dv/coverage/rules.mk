@@ -53,13 +53,13 @@ COV_RUNS_sched    := pass
 COV_RUNS_guard    := pass
 COV_RUNS_divstep  := pass
 COV_RUNS_core_ecc := pass
-COV_RUNS_keygen   := pass
+COV_RUNS_keygen   := pass reset_in_steps
 COV_RUNS_top       = $(COV_TOP_TESTS)
 COV_ARGS_bnalu      = +vectors=$(abspath $(BNALU_BUILD)/vectors.hex)
 COV_ARGS_core       = +cases=$(abspath $(CORE_TB_BUILD)/cases_ci.txt)
 COV_ARGS_divstep    = +cases=$(abspath $(DIVSTEP_CASES))
 COV_ARGS_core_ecc   = +cases=$(abspath $(CORE_ECC_BUILD)/cases_ci.txt)
-COV_ARGS_keygen     = +cases=$(abspath $(COV_KEYGEN_CASES))
+COV_ARGS_keygen     = +cases=$(abspath $(COV_KEYGEN_CASES)/$(1)) $(if $(filter-out pass,$(1)),+test=$(1))
 COV_ARGS_top        = +test=$(1) +fixtures=$(abspath $(TOP_FIXTURES)) \
   +ecc_fixtures=$(abspath $(TOP_ECC_FIXTURES)) $(TOP_SIM_ARGS)
 COV_PASS_common     := ^tb_common: PASS
@@ -86,14 +86,15 @@ COV_INPUTS_core    = $(MODEL_LIB) $(CORE_TB_BUILD)/cases_ci.txt
 COV_INPUTS_bnalu   = $(BNALU_BUILD)/vectors.hex
 COV_INPUTS_divstep = $(DIVSTEP_CASES)
 COV_INPUTS_core_ecc = $(CORE_ECC_BUILD)/cases_ci.txt
-COV_INPUTS_keygen  = $(KEYGEN_BUILD)/keygen.f $(KEYGEN_ECC).so $(COV_KEYGEN_CASES)/rsa_e3.hex
+COV_INPUTS_keygen  = $(KEYGEN_BUILD)/keygen.f $(KEYGEN_ECC).so \
+  $(foreach run,$(COV_RUNS_keygen),$(COV_KEYGEN_CASES)/$(run)/rsa_e3.hex)
 COV_INPUTS_top     = $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_TLM_LIB).so
 
-# The key generator's run writes its keys into the case folder, so it has a folder apart from
-# the one of test-keygen.
+# Each run of the key generator writes its keys into its case folder, so every run has a folder
+# of its own, apart from the one of test-keygen.
 COV_KEYGEN_CASES := $(COV_BUILD)/keygen/cases
 
-$(COV_KEYGEN_CASES)/rsa_e3.hex: dv/keygen/keygen_cases.py
+$(COV_KEYGEN_CASES)/%/rsa_e3.hex: dv/keygen/keygen_cases.py
 	@mkdir -p $(@D)
 	$(KEYGEN_PYTHON) $< cases $(@D) --seed $(KEYGEN_SEED)
 
