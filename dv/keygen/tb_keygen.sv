@@ -113,6 +113,7 @@ module tb_keygen;
   part_id_t owner[CFG.num_key_slots];
   key_rsp_t response_pipe[KEY_RSP_LATENCY];
   int key_writes = 0;
+  int stuck_address = -1;  // a word that ignores writes through the port, for a store fault
 
   assign key_gnt = rst_n && frame == FRAME_SHARED_PHASE;
   assign key_rsp = response_pipe[KEY_RSP_LATENCY-1];
@@ -139,7 +140,9 @@ module tb_keygen;
         if (!owned[slot] || owner[slot] != key_req.part) begin
           fresh.error = 1'b1;
         end else if (key_req.write) begin
-          store_write(slot, int'(key_req.word), key_req.wdata);
+          if (slot * SLOT_WORDS + int'(key_req.word) != stuck_address) begin
+            store_write(slot, int'(key_req.word), key_req.wdata);
+          end
           key_writes++;
         end else begin
           fresh.rdata = store_read(slot, int'(key_req.word));
@@ -758,6 +761,8 @@ module tb_keygen;
     if (only == "" || only == "entropy_fail") test_entropy_fail();
     if (only == "" || only == "not_owned") test_not_owned();
     if (only == "" || only == "bad_exponent") test_bad_exponent();
+    if (only == "" || only == "entropy_at_start") test_entropy_at_start();
+    if (only == "" || only == "zeroize_fault") test_zeroize_fault();
     if (only == "reset_in_steps") test_reset_in_steps();
     check_divstep();
     foreach (step_longest[name]) begin

@@ -258,6 +258,67 @@ task automatic test_bad_exponent();
   finish_test("bad_exponent", errors_at_start);
 endtask
 
+// The health latch sets after partition 0's first Miller-Rabin round was dispatched and before
+// its core starts, so the round itself ends with ENTROPY.
+task automatic test_entropy_at_start();
+  int errors_at_start;
+  int unsigned waited;
+  completion_t record;
+  errors_at_start = errors;
+  installs[0] = 0;
+  request(0, OP_RSA_KEYGEN, 512, CURVE_NONE, 0, 32'd65537);
+  waited = 0;
+  while (!(sub_valid && sub_ready && sub.job.part == part_id_t'(0)
+           && sub.job.opcode == OP_KG_MR_ROUND) && waited < 400_000) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (waited == 400_000) fail("entropy_at_start: no round dispatched");
+  entropy_latch = 1'b1;
+  wait_completion(0, record, 400_000);
+  check_done("entropy_at_start", 0, record, ST_ENTROPY);
+  wait_free(0);
+  check_zero(0, 0, 14);
+  entropy_latch = 1'b0;
+  if (installs[0] != 0) fail("entropy_at_start: record installed");
+  finish_test("entropy_at_start", errors_at_start);
+endtask
+
+// One word of partition 0's record keeps a nonzero value through every write. A generation that
+// fails at its first draw must then end with FAULT and raise the ZEROIZE alarm of the partition.
+task automatic test_zeroize_fault();
+  int errors_at_start;
+  logic alarm_seen;
+  completion_t record;
+  errors_at_start = errors;
+  installs[0] = 0;
+  store_write(3, 2, 64'h5A5A_0000_0000_A5A5);
+  stuck_address = 3 * SLOT_WORDS + 2;
+  entropy_latch = 1'b1;
+  request(0, OP_RSA_KEYGEN, 512, CURVE_NONE, 0, 32'd65537);
+  alarm_seen = 1'b0;
+  fork
+    begin
+      wait_completion(0, record, 400_000);
+      wait_free(0);
+    end
+    begin
+      forever begin
+        @(posedge clk);
+        if (alarm[ALARM_ZEROIZE][0]) alarm_seen = 1'b1;
+      end
+    end
+  join_any
+  disable fork;
+  check_done("zeroize_fault", 0, record, ST_FAULT);
+  if (!alarm_seen) fail("zeroize_fault: no ZEROIZE alarm for partition 0");
+  if (installs[0] != 0) fail("zeroize_fault: record installed");
+  entropy_latch = 1'b0;
+  stuck_address = -1;
+  store_write(3, 2, '0);
+  finish_test("zeroize_fault", errors_at_start);
+endtask
+
 // Divstep operations of one kind and size all took the same cycles (checked as they ran); the
 // 32-bit inversion must have run on at least 50 inputs.
 task automatic check_divstep();
