@@ -333,11 +333,15 @@ endtask
 
 // RESETS IN EXECUTOR STEPS
 // Partition 5 is reset in every executor step that can stop early, at a divstep response, in
-// a result write and while the final sub-job runs. Each time the record must be zeroized and
-// nothing completed or installed.
+// a result write, while the final sub-job runs and while a draw waits for entropy. Each time the
+// record must be zeroized and nothing completed or installed.
 function automatic logic step_reached(string target, int part);
   if (target == "final") begin
     return u_dut.context_q[part].step == STEP_FINAL && u_dut.context_q[part].out;
+  end
+  if (target == "waiting") begin
+    return u_dut.context_q[part].active && u_dut.context_q[part].step == STEP_DRAW
+        && !u_dut.context_q[part].out && !(u_dut.exec_busy && int'(u_dut.exec_part_q) == part);
   end
   if (!u_dut.exec_busy || int'(u_dut.exec_part_q) != part) return 1'b0;
   if (target == "DV_WAIT") return u_dut.u_exec.u_div.state_q.name() == target;
@@ -357,7 +361,8 @@ task automatic test_reset_in_steps();
       "DV_RESULT_WRITE",
       "EX_SWAP_READ_A",
       "EX_HEADER",
-      "final"
+      "final",
+      "waiting"
   };
   int errors_at_start;
   errors_at_start = errors;
@@ -365,6 +370,7 @@ task automatic test_reset_in_steps();
   foreach (targets[index]) begin
     int unsigned waited;
     installs[5] = 0;
+    entropy_gap = (targets[index] == "waiting") ? 5000 : 0;
     request(5, OP_RSA_KEYGEN, 512, CURVE_NONE, 300, 32'd65537);
     waited = 0;
     while (!step_reached(targets[index], 5) && waited < 1_000_000) begin
@@ -379,6 +385,7 @@ task automatic test_reset_in_steps();
     repeat (4) @(posedge clk);
     part_reset[5] <= 1'b0;
     wait_free(5);
+    entropy_gap = 0;
     if (!part_idle[5]) fail($sformatf("reset_in_steps: partition 5 busy after %s", targets[index]));
     check_zero(5, 300, 14);
     for (int position = completions.size() - 1; position >= 0; position--) begin
