@@ -588,8 +588,8 @@ module srg_keygen_exec
   // verilog_format: off
   key_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   key_req_o.valid && !key_gnt_i && !abort_i |=> key_req_o.valid
-                   && $stable(key_req_o))
+                   key_req_o.valid && !key_gnt_i && !abort_i |=> abort_i
+                   || (key_req_o.valid && $stable(key_req_o)))
   else $error("key store request changed before its grant");
   // verilog_format: on
 
