@@ -46,7 +46,7 @@ test-keygen: $(KEYGEN_BUILD)/cases/keys.txt
 # on the first assertion that fails.
 .PHONY: test-keygen-resets
 TESTS += test-keygen-resets
-KEYGEN_KNOWN_FAILING := test-keygen-resets
+KEYGEN_KNOWN_FAILING :=
 
 test-keygen-resets: $(KEYGEN_ECC).so $(KEYGEN_BUILD)/keygen.f
 	@mkdir -p $(KEYGEN_BUILD)/resets
