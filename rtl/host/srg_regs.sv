@@ -675,8 +675,10 @@ module srg_regs
   ) && $stable(
       pwrite_i
   ));
+  // An access phase left over from reset has no setup phase, so only real transfers are checked.
   a_apb_zero_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && penable_i && $past(psel_i && !penable_i) |-> pready_o);
   a_owner_change_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     change_q && !owner_zero_rsp_i.done |=> $stable(
