@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L4. Each row gives the failing case, its severity, the fix now in the design, and the
+cases L1 to L9. Each row gives the failing case, its severity, the fix now in the design, and the
 test or run that covers it. "Not yet" means the covering test does not exist in this release.
 
 .. list-table::
@@ -156,8 +156,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - serious
      - Each partition gets its own key-generation context, switched between sub-jobs in the
        scheduler's order, and ECC key generation runs as an ordinary core job.
-     - ``test-keygen`` (two partitions generating at once); the light-load case with a second
-       partition's generation at the top level is not yet run
+     - ``test-keygen`` (two partitions generating at once); ``test-top`` (``kg_light_load``,
+       RSA-512 beside P-256); ``test-top-keygen-long`` (``kg_light_load_long``, RSA-2048)
    * - R2-2
      - A slot handed to a new owner still holds the old tenant's valid key, and the new owner can
        sign with it.
@@ -215,16 +215,18 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - ``test-keystore`` (``test_claims``, ``test_valid_after_last_write``,
        ``test_partition_clear``, ``test_zero_claim``, ``test_no_window``, ``test_stale_flag``);
        ``formal-keystore`` (``claim``, k-induction); ``test-qmgr`` (claims given back on every
-       path); the top-level sequences of the case are not yet written
+       path); ``test-top`` (``kg_rewrite_generation``, ``kg_rewrite_import``,
+       ``kg_rewrite_zeroize``)
    * - K3
      - Divsteps need an odd modulus, so dp, dq and d cannot be inverted modulo p - 1, and with
        e = 3 half of all primes have no inverse of e modulo p - 1.
      - serious
      - y = (p - 1) mod e on the trial-division engine, rejection when gcd(y, e) is not 1, x = y^-1 mod
        e by a 32-bit divstep run, and dp = (1 + (p - 1)(e - x)) / e by exact division. Only qinv
-       runs at full size.
+       runs at full size, and no d is formed, because no operation reads it.
      - ``test-divstep`` (x and dp with e = 3 and 65537, p = 11, e = 3 gives dp = 7);
-       ``test-keygen`` (generation with e = 3 and e = 65537)
+       ``test-keygen`` (generation with e = 3 and e = 65537); ``test-top`` (``kg_stream_e3``,
+       ``kg_stream_e65537``, each key checked against libcrypto)
    * - K4
      - Scalar blinding k + r n gives wrong X25519 results for points outside the prime-order
        subgroup and on the twist.
@@ -239,7 +241,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - minor
      - One schedule for every candidate of a size: a window over the top n - 64 bits of w - 1, then
        64 single squarings with masked tests. A candidate with s > 64 is rejected.
-     - ``test-core`` (private rounds with s from 1 to 100 at one cost)
+     - ``test-core`` (private rounds with s from 1 to 100 at one cost, and s = 1 and 70 on public
+       and private rounds); ``test-top`` (``kg_stream_*``, sub-jobs on candidates with s from 1
+       to 5 and above 64 at one charge)
    * - L1
      - A tenant imports into a range whose later slots belong to another partition. The core's
        refused writes raise the ownership alarm at the tenant's will.
@@ -266,3 +270,43 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - None needed in the block, because the register file holds the reset until the partition
        is idle.
      - ``formal-qmgr`` (trace of the one-cycle case)
+   * - L5
+     - On the fixed seed, p came out just above the bottom of its range, and q was drawn again until
+       it lay below p. About one q candidate in 1,300 qualified, so an RSA-512 generation drew for
+       millions of cycles and the test never saw it complete.
+     - serious
+     - q is kept on either side of p, subject only to the distance check, and an exchange step that
+       always reads and writes both pairs puts the larger prime and its exponent first.
+     - ``test-keygen`` (``low_p``, ``rsa_e65537``); ``test-top`` (``kg_rsa_e65537``,
+       ``kg_part_reset``, ``kg_stream_*`` with q on both sides of p)
+   * - L6
+     - A draw held the key generator's executor while it waited for entropy, so every other
+       partition's generation waited too.
+     - minor
+     - A draw is offered only while the key-generation FIFO holds a word, and it yields when the
+       FIFO runs dry.
+     - ``test-keygen`` (``slow_entropy``)
+   * - L7
+     - The staging ring's list of placements had one entry per job slot, but a released job kept its
+       entry until older jobs were released. Behind a long job such as a key generation, later jobs
+       were placed again, the list wrapped onto live entries and the used count underflowed, so
+       operands could be staged over live words.
+     - serious
+     - Each slot keeps the ring position it was placed after and its age among the held slots, and
+       the used room is the distance from the oldest held slot to the tail.
+     - ``test-qmgr`` (a held key generation with P-256 verifies behind it); ``test-top-keygen-long``
+       (``kg_light_load_one_key_long``); ``test-top-sweep`` (``ecc_verify_p256`` with eight
+       partitions)
+   * - L8
+     - An ECC import wrote d and the public point at their exact lengths, so words of an earlier
+       key stayed in the record's slots.
+     - minor
+     - Each field is followed by zeros to the end of its last slot, for import and for the public
+       key of a generation.
+     - ``test-core-ecc`` (import and public key over slots filled with a pattern)
+   * - L9
+     - The key-owner read of the register file, addressed from ``PADDR`` in the access phase, missed
+       setup at the slow corner of the layout by 0.271 ns.
+     - minor
+     - The merged write value and the addressed owner are taken in the APB setup phase.
+     - ``test-regs``; the layout has not been run since
