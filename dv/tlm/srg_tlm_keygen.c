@@ -481,6 +481,7 @@ static int candidate_rounds[MAX_CANDIDATES];
 static BIGNUM *predicted_p;
 static BIGNUM *predicted_q;
 static BIGNUM *predicted_d;
+static int exchanged;  /* q was drawn above p */
 
 void tlm_kg_stream_clear(void) {
   stream_length = 0;
@@ -547,22 +548,41 @@ static BN_ULONG gcd_word(BN_ULONG a, BN_ULONG b) {
   return a;
 }
 
-/* the top 128 bits of q lie below those of p by more than 2^28 */
-static int clear_below(const BIGNUM *q, const BIGNUM *p, int prime_bits) {
+/* With a 64-bit top word the top 128 bits must differ by more than 2^28, with a 32-bit top word
+   the top 96 bits by more than 1. */
+static int clear_of(const BIGNUM *q, const BIGNUM *p, int prime_bits) {
+  int top_bits = prime_bits % 64 == 0 ? 128 : 96;
   BIGNUM *top_p = BN_new();
   BIGNUM *top_q = BN_new();
   BIGNUM *gap = BN_new();
   BIGNUM *limit = BN_new();
-  BN_rshift(top_p, p, prime_bits - 128);
-  BN_rshift(top_q, q, prime_bits - 128);
+  BN_rshift(top_p, p, prime_bits - top_bits);
+  BN_rshift(top_q, q, prime_bits - top_bits);
   BN_sub(gap, top_p, top_q);
-  BN_set_word(limit, 1ul << 28);
-  int clear = !BN_is_negative(gap) && BN_cmp(gap, limit) > 0;
+  BN_set_negative(gap, 0);
+  BN_set_word(limit, top_bits == 128 ? 1ul << 28 : 1);
+  int clear = BN_cmp(gap, limit) > 0;
   BN_free(top_p);
   BN_free(top_q);
   BN_free(gap);
   BN_free(limit);
   return clear;
+}
+
+int tlm_kg_exchanged(void) { return exchanged; }
+
+uint64_t tlm_kg_prime_word(int which, int index) {
+  const BIGNUM *prime = which == 0 ? predicted_p : predicted_q;
+  unsigned char bytes[8];
+  uint64_t word = 0;
+  if (!prime || index < 0) return 0;
+  BIGNUM *shifted = BN_new();
+  BN_rshift(shifted, prime, 64 * index);
+  BN_mask_bits(shifted, 64);
+  BN_bn2binpad(shifted, bytes, 8);
+  for (int b = 0; b < 8; b++) word = word << 8 | bytes[b];
+  BN_free(shifted);
+  return word;
 }
 
 int tlm_kg_rsa_predict(int bits, uint64_t e) {
@@ -572,6 +592,7 @@ int tlm_kg_rsa_predict(int bits, uint64_t e) {
   int at = 0;
   BIGNUM *found[2] = {NULL, NULL};
   candidate_count = 0;
+  exchanged = 0;
 
   for (int which = 0; which < 2 && at + words <= stream_length;) {
     BIGNUM *value = drawn(at, words);
@@ -589,7 +610,7 @@ int tlm_kg_rsa_predict(int bits, uint64_t e) {
     int kind;
     if (divisible_by_small_prime(value))
       kind = KG_KIND_DIVISION;
-    else if (which == 1 && !clear_below(value, found[0], prime_bits))
+    else if (which == 1 && !clear_of(value, found[0], prime_bits))
       kind = KG_KIND_DISTANCE;
     else if (gcd_word(y, (BN_ULONG)e) != 1)
       kind = KG_KIND_GCD;
@@ -614,6 +635,14 @@ int tlm_kg_rsa_predict(int bits, uint64_t e) {
   if (failed)
     snprintf(kg_message, sizeof(kg_message), "the stream of %d words holds no %s", stream_length,
              found[0] ? "q" : "p");
+
+  /* larger prime into the p field */
+  if (!failed && BN_cmp(found[1], found[0]) > 0) {
+    BIGNUM *larger = found[1];
+    found[1] = found[0];
+    found[0] = larger;
+    exchanged = 1;
+  }
   keep(&predicted_p, found[0]);
   keep(&predicted_q, found[1]);
   BN_free(found[0]);

@@ -49,7 +49,7 @@ enum {
   KG_KIND_COMPOSITE = 2,
   KG_KIND_DEEP = 3,  /* p - 1 has more than 64 factors of two */
   KG_KIND_PRIME = 4,
-  KG_KIND_DISTANCE = 5,  /* a prime q not below p and clear of it */
+  KG_KIND_DISTANCE = 5,  /* a q too close to p */
   KG_KIND_RANGE = 6,  /* an ECC draw outside [1, n - 1] */
   KG_KIND_SCALAR = 7
 };
@@ -62,6 +62,10 @@ int tlm_kg_candidates(void);
 int tlm_kg_candidate_kind(int index);
 int tlm_kg_candidate_end(int index);  /* stream words drawn up to the end of the candidate */
 int tlm_kg_candidate_rounds(int index);  /* Miller-Rabin sub-jobs the candidate takes */
+/* The predicted p is the larger prime. 1 when q was drawn above p, so the two were exchanged. */
+int tlm_kg_exchanged(void);
+/* word index of the predicted p (which 0) or q (which 1), least significant first */
+uint64_t tlm_kg_prime_word(int which, int index);
 /* 0 when p and q are prime, N (buffer 0) equals p q, and the signature (buffer 2) of the
    message (buffer 1) equals x^d mod N with d = e^-1 mod lcm(p - 1, q - 1) */
 int tlm_kg_rsa_key_check(int bits, uint64_t e);
