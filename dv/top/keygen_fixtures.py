@@ -54,13 +54,13 @@ class Stream:
         self.e = e
         self.draw = draw
         self.entries = []
-        self.below = None  # p, once found: later candidates keep clear below it
+        self.p = None  # once found, later candidates keep clear of it on either side
 
     def fresh(self, low_bits=1):
         while True:
             value = self.draw.getrandbits(self.half) | (3 << (self.half - 2))
             value = value >> low_bits << low_bits | 1
-            if self.below is None or clear_below(value, self.below, self.half):
+            if self.p is None or clear(value, self.p, self.half):
                 return value
 
     def divisible(self, value):
@@ -86,7 +86,7 @@ class Stream:
         while True:
             value = self.fresh()
             value -= (value - 1) % (2 * self.e)
-            if not self.divisible(value):
+            if not self.divisible(value) and (self.p is None or clear(value, self.p, self.half)):
                 return self.add("gcd", value)
 
     def composite(self, s):
@@ -101,46 +101,44 @@ class Stream:
             if self.passes_draw(value):
                 return self.add("deep", value)
 
-    def prime(self, s, below=None):
+    def prime(self, s, side=None):
+        low = 3 << (self.half - 2)
+        high = 1 << self.half
+        if side == "below":
+            high = self.p
+        elif side == "above":
+            low = self.p
         while True:
-            if below is None:
-                value = self.fresh(s + 1)
-            else:
-                value = self.draw.randrange(3 << (self.half - 2), below)
+            value = self.draw.randrange(low, high)
             value = value >> (s + 1) << (s + 1) | (1 << s) | 1
-            if below is not None and not clear_below(value, below, self.half):
+            if self.p is not None and not clear(value, self.p, self.half):
                 continue
             if self.passes_draw(value) and probable_prime(value, self.draw):
                 return self.add("prime", value)
 
-    def above(self, p):
-        while True:
-            value = self.draw.randrange(p + 2, 1 << self.half) | 1
-            if self.passes_draw(value) and probable_prime(value, self.draw):
-                return self.add("above", value)
-
-    def near(self, p):
-        value = p - 2
+    def near(self, p, step):
+        value = p + step
         while not (self.passes_draw(value) and probable_prime(value, self.draw)):
-            value -= 2
+            value += step
         return self.add("near", value)
 
 
-def clear_below(q, p, half):
-    top_p = p >> (half - 128)
-    top_q = q >> (half - 128)
-    return top_q < top_p and top_p - top_q > (1 << 28)
+# With a 64-bit top word the top 128 bits must differ by more than 2^28, with a 32-bit top word
+# the top 96 bits by more than 1.
+def clear(q, p, half):
+    top_bits, limit = (128, 1 << 28) if half % 64 == 0 else (96, 1)
+    return abs((p >> (half - top_bits)) - (q >> (half - top_bits))) > limit
 
 
 def rsa_stream(name, bits, e, draw, p_plan, q_plan):
     stream = Stream(bits, e, draw)
-    p = None
     for step in p_plan:
-        p = step(stream, None)
-    stream.below = p
+        step(stream)
+    stream.p = stream.entries[-1][1]
     for step in q_plan:
-        step(stream, p)
-    assert stream.entries[-1][0] == "prime" and clear_below(stream.entries[-1][1], p, bits // 2)
+        step(stream)
+    q = stream.entries[-1][1]
+    assert stream.entries[-1][0] == "prime" and clear(q, stream.p, bits // 2)
     lines = [f"stream {name} {bits} {e} {len(stream.entries)}"]
     lines += [f"cand {kind} {two_adic(value - 1)} {value:x}" for kind, value in stream.entries]
     return lines
@@ -170,22 +168,24 @@ def ecc_stream(name, curve_id, draw):
 
 # PLANS
 # The small streams give Miller-Rabin rounds on candidates with s = 1, 2, 3, 4, 5 and s above
-# 64. The q plans also hold a prime above p and a prime just below it, which step 3 rejects.
-def small_plans():
-    p_plan = [lambda st, p: st.trial_division(), lambda st, p: st.gcd(),
-              lambda st, p: st.composite(1), lambda st, p: st.deep(),
-              lambda st, p: st.composite(3), lambda st, p: st.prime(2)]
-    q_plan = [lambda st, p: st.trial_division(), lambda st, p: st.above(p),
-              lambda st, p: st.near(p), lambda st, p: st.gcd(), lambda st, p: st.composite(4),
-              lambda st, p: st.prime(5, below=p)]
+# 64. Each q plan holds a prime just beside p, which the distance check rejects, and ends with a
+# prime on the given side of p. A q above p must come back exchanged into the p field.
+def small_plans(side):
+    step = 2 if side == "above" else -2
+    p_plan = [lambda st: st.trial_division(), lambda st: st.gcd(),
+              lambda st: st.composite(1), lambda st: st.deep(),
+              lambda st: st.composite(3), lambda st: st.prime(2)]
+    q_plan = [lambda st: st.trial_division(), lambda st: st.near(st.p, step),
+              lambda st: st.gcd(), lambda st: st.composite(4),
+              lambda st: st.prime(5, side)]
     return p_plan, q_plan
 
 
-def long_plans():
-    p_plan = [lambda st, p: st.trial_division(), lambda st, p: st.gcd(),
-              lambda st, p: st.composite(2), lambda st, p: st.prime(1)]
-    q_plan = [lambda st, p: st.gcd(), lambda st, p: st.trial_division(),
-              lambda st, p: st.composite(1), lambda st, p: st.prime(3, below=p)]
+def long_plans(side):
+    p_plan = [lambda st: st.trial_division(), lambda st: st.gcd(),
+              lambda st: st.composite(2), lambda st: st.prime(1)]
+    q_plan = [lambda st: st.gcd(), lambda st: st.trial_division(),
+              lambda st: st.composite(1), lambda st: st.prime(3, side)]
     return p_plan, q_plan
 
 
@@ -197,13 +197,13 @@ def main():
     args = parser.parse_args()
     draw = random.Random(f"keygen streams {args.seed}")
     lines = []
-    lines += rsa_stream("rsa512_e65537", 512, 65537, draw, *small_plans())
-    lines += rsa_stream("rsa512_e3", 512, 3, draw, *small_plans())
+    lines += rsa_stream("rsa512_e65537", 512, 65537, draw, *small_plans("above"))
+    lines += rsa_stream("rsa512_e3", 512, 3, draw, *small_plans("below"))
     lines += ecc_stream("p256", 1, draw)
     lines += x25519_stream("x25519", draw)
     if args.long:
-        lines += rsa_stream("rsa2048", 2048, 65537, draw, *long_plans())
-        lines += rsa_stream("rsa4096", 4096, 65537, draw, *long_plans())
+        lines += rsa_stream("rsa2048", 2048, 65537, draw, *long_plans("above"))
+        lines += rsa_stream("rsa4096", 4096, 65537, draw, *long_plans("below"))
         lines += ecc_stream("p384", 2, draw)
         lines += ecc_stream("p521", 3, draw)
     with open(args.output, "w") as out:
