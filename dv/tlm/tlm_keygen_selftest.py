@@ -104,30 +104,45 @@ def main():
         stage(2, shared ^ tamper, 4)
         expect(lib.tlm_kg_x25519_check(), wanted, f"X25519 tamper {tamper}")
 
-    # prediction from a chosen stream: a candidate that 3 divides, then the larger fixture prime
-    # as p and the smaller as q, most significant word first
+    # prediction from a chosen stream: a candidate that 3 divides, then the two fixture primes in
+    # either order, most significant word first. The larger must come back as p.
     lib.tlm_kg_rsa_predict.argtypes = [ctypes.c_int, ctypes.c_uint64]
     lib.tlm_kg_rsa_key_check.argtypes = [ctypes.c_int, ctypes.c_uint64]
     lib.tlm_kg_stream_push.argtypes = [ctypes.c_uint64]
     lib.tlm_kg_round_cost.restype = ctypes.c_uint64
+    lib.tlm_kg_prime_word.restype = ctypes.c_uint64
 
     def push(value, words):
         for i in reversed(range(words)):
             lib.tlm_kg_stream_push((value >> (64 * i)) & (2**64 - 1))
 
-    for p, q, e in pairs:
-        p, q = max(p, q), min(p, q)
-        if (p >> 128) - (q >> 128) <= 1 << 28 or (p - 1) % e == 0 or (q - 1) % e == 0:
-            continue
-        divisible = 1
-        while divisible % 3:
-            divisible = rng.getrandbits(256) | (3 << 254) | 1
+    def predict(bits, e, values):
         lib.tlm_kg_stream_clear()
-        for value in (divisible, p, q):
-            push(value, 4)
-        expect(lib.tlm_kg_rsa_predict(512, e), True, f"prediction e = {e}")
-        kinds = [lib.tlm_kg_candidate_kind(i) for i in range(lib.tlm_kg_candidates())]
-        expect(0 if kinds == [0, 4, 4] else 1, True, f"candidate kinds {kinds}")
+        for value in values:
+            push(value, (bits + 127) // 128)
+        result = lib.tlm_kg_rsa_predict(bits, e)
+        return result, [lib.tlm_kg_candidate_kind(i) for i in range(lib.tlm_kg_candidates())]
+
+    def predicted(which, bits):
+        return sum(lib.tlm_kg_prime_word(which, i) << (64 * i) for i in range((bits + 63) // 64))
+
+    def divisible_candidate(bits):
+        value = 1
+        while value % 3:
+            value = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
+        return value
+
+    for p, q, e in pairs:
+        if not _clear(p, q, 256) or (p - 1) % e == 0 or (q - 1) % e == 0:
+            continue
+        for first, second in ((p, q), (q, p)):
+            result, kinds = predict(512, e, (divisible_candidate(256), first, second))
+            expect(result, True, f"prediction e = {e}")
+            expect(0 if kinds == [0, 4, 4] else 1, True, f"candidate kinds {kinds}")
+            expect(0 if predicted(0, 256) == max(p, q) and predicted(1, 256) == min(p, q) else 1,
+                   True, f"e = {e}: p is not the larger prime")
+            expect(0 if lib.tlm_kg_exchanged() == (second > first) else 1, True,
+                   f"e = {e}: exchange flag {lib.tlm_kg_exchanged()}")
         d = pow(e, -1, (p - 1) * (q - 1) // math.gcd(p - 1, q - 1))
         message = rng.randrange(2, p * q)
         for tamper, wanted in ((0, True), (2, False)):
@@ -136,6 +151,27 @@ def main():
             stage(1, message, 8)
             stage(2, pow(message, d, p * q), 8)
             expect(lib.tlm_kg_rsa_key_check(512, e), wanted, f"predicted key tamper {tamper}")
+
+    # distance check at its limit on both sides of p: a top-word difference of exactly the limit
+    # is drawn again, one more is accepted. 576 bits give a 32-bit top word, 512 bits a 64-bit one.
+    for bits in (512, 576):
+        half = bits // 2
+        top_bits, limit = (128, 1 << 28) if half % 64 == 0 else (96, 1)
+        shift = half - top_bits
+        e = 65537
+        p = _prime(rng, half, e)
+        for sign in (1, -1):
+            edge = _beside(rng, p, sign * limit, shift, e, prime=False)
+            accepted = _beside(rng, p, sign * (limit + 1), shift, e, prime=True)
+            result, kinds = predict(bits, e, (p, edge, accepted))
+            side = "above" if sign > 0 else "below"
+            expect(result, True, f"{bits} bits, q {side} p at the limit")
+            expect(0 if kinds == [4, 5, 4] else 1, True,
+                   f"{bits} bits, q {side} p: candidate kinds {kinds}")
+            expect(0 if predicted(0, half) == max(p, accepted) else 1, True,
+                   f"{bits} bits, q {side} p: p is not the larger prime")
+            expect(0 if lib.tlm_kg_exchanged() == (sign > 0) else 1, True,
+                   f"{bits} bits, q {side} p: exchange flag {lib.tlm_kg_exchanged()}")
 
     # ECC prediction after a zero draw, and ECDH against a host key
     for curve, group in CURVES.items():
@@ -186,9 +222,29 @@ def main():
 def _prime(rng, bits, e):
     while True:
         candidate = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
-        if candidate % e != 1 and all(_round(candidate, rng.randrange(2, candidate - 2))
-                                      for _ in range(20)):
+        if _usable(candidate, e):
             return candidate
+
+
+def _usable(candidate, e):
+    return candidate % e != 1 and all(candidate % f for f in range(3, 252, 2)) and all(
+        _round(candidate, a) for a in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37, 41))
+
+
+# A candidate whose top bits lie gap above those of p, with random low bits. A prime one also
+# passes every rule of the draw, any other candidate only the trial division.
+def _beside(rng, p, gap, shift, e, prime):
+    top = (p >> shift) + gap
+    while True:
+        candidate = top << shift | rng.getrandbits(shift) | 1
+        if prime and _usable(candidate, e):
+            return candidate
+        if not prime and all(candidate % f for f in range(3, 252, 2)):
+            return candidate
+
+
+def _clear(p, q, half):
+    return abs((p >> (half - 128)) - (q >> (half - 128))) > 1 << 28
 
 
 def _round(w, a):
