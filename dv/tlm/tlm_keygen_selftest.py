@@ -132,9 +132,11 @@ def main():
             value = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
         return value
 
+    streamed = 0
     for p, q, e in pairs:
         if not _clear(p, q, 256) or (p - 1) % e == 0 or (q - 1) % e == 0:
             continue
+        streamed += 1
         for first, second in ((p, q), (q, p)):
             result, kinds = predict(512, e, (divisible_candidate(256), first, second))
             expect(result, True, f"prediction e = {e}")
@@ -151,6 +153,9 @@ def main():
             stage(1, message, 8)
             stage(2, pow(message, d, p * q), 8)
             expect(lib.tlm_kg_rsa_key_check(512, e), wanted, f"predicted key tamper {tamper}")
+
+    expect(0 if streamed == len(pairs) else 1, True,
+           f"{len(pairs) - streamed} fixture pairs too close or with gcd(e, p - 1) > 1")
 
     # distance check at its limit on both sides of p: a top-word difference of exactly the limit
     # is drawn again, one more is accepted. 576 bits give a 32-bit top word, 512 bits a 64-bit one.
