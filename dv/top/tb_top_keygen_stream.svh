@@ -80,7 +80,7 @@
       "composite": return 2;
       "deep": return 3;
       "prime": return 4;
-      "above", "near": return 5;
+      "near": return 5;
       "zero", "high": return 6;
       "valid": return 7;
       default: return -1;
