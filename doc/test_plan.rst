@@ -483,10 +483,14 @@ ring at a quota of two. The top-level runs alone give 55.4% of lines and 73.6% o
 
 The units below 90% are these:
 
-- ``keygen`` (25.9% of lines, 27.9% of branches). Only the validation and refusal paths are
-  reached, from the top-level RSA tests. The executor (``srg_keygen_exec.sv``), the sieve, the
-  product unit and the fetch of e are not run under Verilator at all. Its 163 missed branches
-  keep the total below 90%.
+- ``keygen`` (25.9% of lines, 27.9% of branches in the table, which predates its own testbench
+  under Verilator). That testbench now runs there through a DPI model of the wide arithmetic, and
+  alone it gives 75.7% of lines (140/185) and 94.3% of branches (183/194). The lines it misses
+  are functions evaluated only at elaboration (the cost tables, the sieve's constants, the small
+  primes), arms of package functions that return at once and that Verilator folds without
+  counters although the tests take them, a slot lost in mid-generation and a failed qinv, which
+  no test models, defensive ``default`` arms, and the steps that only the partition-reset run
+  reaches. The whole target has not been re-run with it.
 - ``core`` (81.9% of lines, 97.6% of branches). The misses are the bank and RAM selection
   functions of ``srg_core_rams.sv`` (lines 97-100, 117-119 and 352-355), the drain state's
   wait and the default arm of the job state machine in ``srg_core.sv`` (lines 121 and 142).

@@ -57,10 +57,13 @@ SG13G2 process at 96 MHz.
 - ECC: ECDSA sign and verify and ECDH on P-256, P-384 and P-521 with complete projective formulas,
   regular blinded scalar multiplication and point checks of inputs and secret-key outputs; X25519
   with a randomized projective ladder; ECC key import.
-- Key generation: one context per partition, trial division, Miller-Rabin sub-jobs on the cores,
-  and a constant-time divstep engine for the CRT exponents and coefficient.
+- Key generation: one context per partition, draws that yield when entropy runs short, trial
+  division, Miller-Rabin sub-jobs on the cores, and a constant-time divstep engine for the CRT
+  exponents and coefficient.
 - Key store of 512 slots of 512 bits on a five-cycle frame, with per-slot ownership, zeroization
-  checked by read-back, and owner changes that zeroize before the new owner takes effect.
+  checked by read-back, and owner changes that zeroize before the new owner takes effect. Every
+  keyed job claims its record at validation, and imports, generations and zeroizations wait for
+  the record's users to finish before they write it.
 - Entropy intake with a health-failure latch and per-core buffers; sticky alarm with global and
   per-partition causes.
 
@@ -74,9 +77,11 @@ the design review in `doc/design_review.rst`.
 (`.ci/run` installs the packages it needs first: make, a C compiler, OpenSSL's headers and Python's
 cryptography). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
-test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make test-top-sweep`,
-`make perf-sign`, `make perf-fair`, `make perf-flood`, `make formal`, `make coverage`, `make
-synth` and `make pnr`.
+test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make
+test-top-keygen-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
+perf-flood`, `make coverage`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
+`synth-keystore`, `synth-qmgr`, `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
+`make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`.
 
 ## Measured results
 
@@ -97,18 +102,24 @@ Every figure below names the make target that measured it.
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.14 ns slack (synthesis estimate of the layout), 1,146k cells, 124k registers, 21.8 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions | `make formal-sched` |
-| Queue manager exactly-once, key store ownership | proved | bounded to depth 24 (queue manager), ownership by induction; the zeroization proof is undecided | `make formal` |
-| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | 555,124 cells and 11 SRAM macros on a 4.6 mm die, all 555,695 nets routed, 0 DRC, slow corner setup +0.107 ns and hold +0.175 ns, fast corner setup +2.710 ns and hold +0.120 ns | `make pnr` |
+| Queue manager exactly-once, key store ownership and record claims | proved | queue manager bounded to depth 33 with one ring record reached, its burst, hold and reset rules proved by PDR; key store ownership and record claims by induction, zeroization bounded to depth 40 | `make formal` |
+| RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
+| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
+| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
+| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | on the design before the key generator's fixes and the key-record claims: 562,427 cells and 11 SRAM macros on a 4.6 mm die, all 563,048 nets routed, 0 DRC, slow corner setup -0.271 ns (missed) and hold +0.386 ns, fast corner setup +2.635 ns and hold +0.176 ns | `make pnr` |
 
 Core-busy cycles of the ECC operations at the default build, scrub included (`make
 test-core-ecc` and `make test-core-ecc-full`):
 
 | Curve | ECDSA sign | ECDH or X25519 | Import | ECDSA verify (z nonzero joint digits) |
 | --- | --- | --- | --- | --- |
-| P-256 | 890,124 | 868,628 | 868,946 | 333,202 + 1,484 z |
-| P-384 | 1,752,968 | 1,706,638 | 1,707,054 | 704,960 + 2,070 z |
-| P-521 | 3,314,999 | 3,219,027 | 3,219,571 | 1,402,389 + 2,960 z |
-| X25519 | | 212,639 | 212,849 | |
+| P-256 | 890,124 | 868,628 | 868,978 | 333,202 + 1,484 z |
+| P-384 | 1,752,968 | 1,706,638 | 1,707,107 | 704,960 + 2,070 z |
+| P-521 | 3,314,999 | 3,219,027 | 3,219,659 | 1,402,389 + 2,960 z |
+| X25519 | | 212,639 | 212,911 | |
+
+The import figures of P-384 and P-521 are those of the cost functions, because `make
+test-core-ecc-full` has not been run since the import writes whole slots.
 
 Other costs are in `doc/cost.rst`: an RSA-2048 CRT signature holds cores for 513,577 cycles, a
 512-bit Miller-Rabin round 60,968, and a 2,048-bit inversion on the divstep engine takes 37,410
@@ -116,39 +127,71 @@ cycles (`make test-divstep`).
 
 ## Known issues
 
-- An RSA-512 key generation with e = 65537 on the fixed seed stops after its Miller-Rabin
-  sub-jobs and never completes (`test-top-small-kg_rsa_e65537`, and `kg_part_reset` through it).
-  Other generations complete but can be slow: one RSA-512 generation on the two-core build took
-  24.6 million cycles while its sub-jobs held cores for 1.03 million, with gaps of millions of
-  cycles and no sub-job. Neither is explained yet.
-- The transaction-level model predicts only the statuses of key generation and checks each new key
-  through its use (signatures verified with libcrypto against the returned public part), because
-  the keys depend on the entropy words the key generator draws.
-- A key generation, an import or a zeroization does not yet mark its record as being written, and
-  only RSA-CRT, ECDSA sign, ECDH and X25519 jobs count as users of their record (review case K2).
-  A zeroization or owner change waits for those jobs only, and the key store trusts a zero use
-  count only after a 16-cycle window in which the validator must have reported its accept.
-- The key generator forms d = e^-1 mod (p - 1)(q - 1), not mod lcm(p - 1, q - 1) as FIPS 186-5
-  asks. Every such d satisfies e d = 1 mod lcm(p - 1, q - 1). It accepts e below 2^16 (needed for
-  e = 3), which FIPS 186-5 does not allow.
-- The key generator's executor runs one step of one context at a time, and a draw waits for
-  entropy while it holds the executor. The divsteps of a batch do not overlap the pass that
-  applies them, and the divstep engine's working RAM (14,528 bits) is in flops. `DIV_EXACT`
-  requires c < e.
+- `make synth` does not yet meet 96 MHz on the default build. SYNTH_LINE
+- The layout build (`make pnr`) was last laid out on the design before the key generator's fixes,
+  the split scheduler and the key-record claims. It routed every net with no router DRC, but
+  missed setup at the slow corner by 0.271 ns on a path from `apb_paddr_i` through the key-owner
+  read of the register file. That path now takes the addressed owner in the APB setup phase, and
+  the layout has not been run since. The input hold constraints are set against an ideal clock,
+  while the routed clock arrives 1.77 ns late, so hold repair adds delay on paths from the ports
+  and takes their setup margin.
+- `make pnr-equiv` proves the routed netlist equal to the synthesized one and the synthesized one
+  equal to the RTL (unknown RTL values taken as don't-care), but the two steps ran on different
+  designs, so no routed netlist of one design is proved equal to its RTL. The gate-level test
+  (`make pnr-gate`) has run on the synthesized layout netlist only. `make pnr-reset-check` fails:
+  after 20 cycles of reset, 55 registers (37,040 bits, RAM wrapper read rows and ALU operand
+  registers among them) that reach outputs are still unknown. The GDS merge, KLayout DRC and LVS
+  have not been run. The macro pins are off the Metal2 grid, and 64 power stripes graze a macro
+  supply pin without a via (no power-grid connectivity check was run).
+- `make coverage` fails. Its last whole measurement gave 90.5% of lines and 88.0% of branches
+  against 90% (`doc/test_plan.rst`), with the key generator at 25.9% and 27.9% because its
+  testbench did not run under Verilator. That testbench now runs there, and the key generator
+  measures 75.7% of lines and 94.3% of branches from it alone. The uncovered lines are listed in
+  `doc/test_plan.rst`, some of them elaboration-time functions and arms that Verilator does not
+  count. The whole target has not been run since, and it takes longer than an hour, so it is not
+  part of CI. The top level is measured on the two-core build with its RSA and host tests only,
+  and the core's RAM selection functions leave the core at 81.9% of lines.
+- The queue manager's exactly-once and write-order proofs are bounded (depths 33 and 26). They
+  reach one error record on the ring but no job that writes result data, and they use one AXI
+  window per partition where the builds have four. The scheduler's proofs run at two cores and
+  three partitions and do not cover the hand-over of a request to the key generator. The key
+  store's zeroization proof is bounded to depth 40 with the frame phase left free.
+- The transaction-level model predicts the keys of a generation only from chosen key-generation
+  entropy (`kg_stream_*`, `kg_long_*`). Generations from random entropy are checked through their
+  use, with signatures verified by libcrypto against the returned public part, because which
+  words reach the key-generation FIFO depends on the timing of the cores' buffers.
+- The key generator stores no d (the record's d field is zero, as after an import), so the check
+  d > 2^(n/2) of FIPS 186-5 (Appendix A.1.1) is not made. It accepts e at or below 2^16 (needed
+  for e = 3), which gives a key outside FIPS 186-5, as the specification states.
+- The exchange of p and q makes the same record accesses either way, but its cycle count depends
+  on the phase of the five-cycle frame at which it starts.
+- The key generator's executor runs one step of one context at a time. The divsteps of a batch do
+  not overlap the pass that applies them, and the divstep engine's working RAM (14,528 bits) is
+  in flops. `DIV_EXACT` requires c < e.
+- Equal cycles over 50 random inputs are checked for the divstep engine at 32 and 256 bits only.
+  At the sizes of qinv for RSA-2048 and RSA-4096 (1,024 and 2,048 bits) there are 7 cases each.
 - The witness of a key-generation Miller-Rabin round comes from at most 16 entropy words and does
   not cover all of [2, w - 2] (`doc/core.rst`).
-- A public `RSA_MR_ROUND` also reports 0 for a candidate whose w - 1 is divisible by 2^65,
-  because public and private rounds share one charge in the cost unit.
+- A Miller-Rabin round, public or private, gives result code 0 for a candidate whose w - 1 is
+  divisible by 2^65, as the specification states (Miller-Rabin limit). Public rounds were not
+  given a schedule for any s.
 - A 512-bit Miller-Rabin round costs 60,968 core-cycles (`make test-core`), above the 45,000 the
   plan assumed for the fairness mix.
-- The `FAULT` status and the point alarm of ECC are never provoked by a test, because an output
-  point off its curve needs a fault in the core. Their cost formulas are checked only on a copy of
-  the word-level model that forces the check to fail, and the reference model charges them a full
-  run.
+- While an `RSA_KEYGEN` runs, its e word stays staged, and staging is freed in placement order, so
+  the partition's later jobs can stage at most 191 more words until the generation completes.
+  Other partitions are not affected.
+- An import or a key generation claims only the record at its header slot. A write into slots of
+  another record of the same partition, whose header lies elsewhere, is not held against that
+  record's users. A job's key is not checked again at dispatch or at the core's first read,
+  because a counted job always finds its record unwritten, which `srg_top` asserts in simulation.
+- A zeroization or an owner change waits for its record's users while it holds the one
+  zeroization engine, so other partitions' zeroizations wait behind it.
+- The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
+  flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` in `make
+  test-top`). No fault in the coordinate data is simulated, and the transaction-level model
+  costs the `FAULT` end of ECDH and signatures only.
 - A job whose partition is reset while it runs raises no point alarm, even for a genuine point
   fault. Its result is dropped.
-- An ECC import writes d and the public point at their exact lengths. The rest of each slot keeps
-  its old contents, where the RSA import writes whole slots.
 - The ECC sequencer selects registers by the secret scalar bit, so RAM addresses follow the bits
   while the cycle count does not. Products and ALU operations never overlap, so a P-256 signature
   takes about 9.3 ms at 96 MHz.
@@ -156,40 +199,10 @@ cycles (`make test-divstep`).
   released), and the cost of a failing import shows which check failed.
 - Public jobs are charged an upper bound of up to 1.6 times their use (refunded at completion).
 - The scrub zeroes every core RAM word, 1,025 cycles at the default build, whatever the job size.
-- The default build meets 96 MHz by the synthesis estimate with 0.14 ns to spare (`make synth`),
-  measured before the key generator's host path (validation of the two requests and the fetch of
-  e) was added. The validation path had 0.05 ns in an earlier run. The latest paths run from a core's operand RAM to the RSA sequencer's `zeros_q` and into the
-  multiplier's quotient unit. The estimate moves by about 0.1 ns from one change of the RTL to
-  the next, and the ECC sequencer alone has 0.03 ns (`make synth-eccseq`).
-- The layout figures (`make pnr`) were measured before the key generator's host path was added,
-  like the synthesis figure above.
-- `make pnr-equiv` (the routed layout build against the RTL) was undecided after 2,040 s on the
-  design before the ECC sequencer joined, and has not been run since, so no routed netlist is
-  proved equal to the RTL. The synthesized layout netlist of that earlier design was proved
-  equal, with unknown RTL values taken as don't-care. The GDS merge, KLayout DRC and LVS, the gate-level
-  top test and the start-from-X reset check of the netlist have not been run. The macro pins are
-  off the Metal2 grid, and 64 power stripes graze a macro supply pin without a via (no
-  power-grid connectivity check was run).
-- `make formal` fails, because the key store's zeroization proof is undecided. The queue
-  manager's proofs are bounded (depth 24, and 10 for windows) and do not reach a record on the
-  ring. The scheduler's bounded check of depth 20 after the sub-job changes did not finish.
-- `make coverage` fails on branches: it measures 90.5% of lines and 88.0% of branches against
-  90% (`doc/test_plan.rst`). The key generator (25.9% of lines, 27.9% of branches) is not run
-  under Verilator, because there a top-level key generation takes hours and the key generator's
-  testbench divides 8,192-bit numbers, which Verilator refuses. The core's RAM selection
-  functions leave it at 81.9% of lines. The top level is measured on the two-core build with
-  its RSA and host tests only, and the whole target takes longer than the half hour of CI.
 - The performance runs use the simulator, because Verilator's build of the default configuration
-  takes longer than the runs.
-- On every build with eight partitions (the default, `half_bits` and `two_pe`) the staging
-  assertion `a_room` of the queue manager fails for hundreds of cycles while partition 0 has 16
-  P-256 verify jobs queued with a quota of 8 (`test-top-default-ecc_verify_p256` and the same test
-  of the two other builds in `make test-top-sweep`). Every record and result of the test is still
-  correct.
-- `srg_qmgr_writer.sv`, `srg_sched.sv` and `srg_keygen_exec.sv` have more than 600 lines of logic
-  and are not yet split.
-- After a zeroization, a later zeroization refused for its range leaves a stale flag for one
-  cycle, in which a lookup of the earlier record's header reports it busy.
+  takes longer than the runs. `make test-top-verilator` builds the two-core configuration only.
+- `srg_top.sv` has 604 lines of logic. The multiplier's and the ALU's request and response ports,
+  and the job on the scheduler's input, are not yet type parameters.
 - Mutants M020 (a scheduler drop flag) and M036 (a reset value in the divstep pass) survive their
   unit tests and are waived with their reasons in `mutants/waivers.tsv`. M041 (the ECC
   sequencer's bank tracking after a transfer into a result register) survives because no program
