@@ -280,6 +280,27 @@ synth-eccseq:
 synth-keygen: $(BUILD)/lists/keygen/keygen.f
 	$(call synth_unit,srg_keygen,$<,syn/srg_keygen.sdc,$(BUILD)/synth/keygen)
 
+# The key store and the queue manager hold RAMs over the flop limit, so they are synthesized on
+# their macros like the full build. The queue manager's summary lists its parts' worst endpoints.
+KEYSTORE_SYNTH_UNITS :=
+QMGR_SYNTH_UNITS     := u_validate u_stage u_writer u_offer u_read
+
+.PHONY: synth-keystore
+synth-keystore: $(BUILD)/lists/keystore.elab.f
+	$(call synth_top,srg_keystore,$<,syn/srg_keystore.sdc,$(BUILD)/synth/keystore,$(call \
+	  cfg_literal,default),$(SRAM_MACROS),$(KEYSTORE_SYNTH_UNITS))
+
+.PHONY: synth-qmgr
+synth-qmgr: $(BUILD)/lists/qmgr.elab.f
+	$(call synth_top,srg_qmgr,$<,syn/srg_qmgr.sdc,$(BUILD)/synth/qmgr,$(call \
+	  cfg_literal,default),$(SRAM_MACROS),$(QMGR_SYNTH_UNITS))
+
+$(BUILD)/lists/keystore.elab.f: FORCE
+	$(call write_list,rtl/common.f rtl/shared.f,$@,$(SRAM_MODELS))
+
+$(BUILD)/lists/qmgr.elab.f: FORCE
+	$(call write_list,rtl/common.f rtl/host/qmgr.f,$@,$(SRAM_MODELS))
+
 # FORMAL PROOFS
 # Each unit lists its tasks in FORMAL_TASKS_<unit>, and each task is one SymbiYosys run in its own
 # folder under build/formal/<unit>. The report gives every task's mode, depth, result and wall
