@@ -375,6 +375,11 @@ module tb_keystore;
     @(negedge clk);
   endtask
 
+  // Users of a slot, with a grant that has not yet reached the count
+  function automatic int users_of(int slot);
+    return int'(dut.use_q[slot]) + int'(dut.use_pending[slot]);
+  endfunction
+
   // One claim by lookup, and whether it was granted.
   task automatic claim(key_claim_e kind, part_id_t part, slot_id_t slot, int length,
                        output logic granted);
@@ -512,18 +517,18 @@ module tb_keystore;
     claim_check(KEY_CLAIM_USE, part, first + 1, 0, ST_KEY_SLOT, "use of a slot inside the record");
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "first user");
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "second user");
-    check("two users counted", 64'(dut.use_q[first]), 2);
+    check("two users counted", 64'(users_of(first)), 2);
     check("record counted", 64'(key_quiet[first]), 0);
 
     // a write claim marks the record at once, and its users keep running
     claim_check(KEY_CLAIM_WRITE, other, first, 3, ST_KEY_SLOT, "write by another partition");
     claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_OK, "write claim");
     check("writing at once", 64'(key_writing[first]), 1);
-    check("not valid from the write claim", 64'(dut.valid_q[first]), 0);
+    check("not valid from the write claim", 64'(dut.record_valid[first]), 0);
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use while writing");
     claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_KEY_STATE, "second write");
     claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_KEY_STATE, "zeroization while writing");
-    check("users kept", 64'(dut.use_q[first]), 2);
+    check("users kept", 64'(users_of(first)), 2);
 
     // both releases of one slot in one cycle count twice
     @(negedge clk);
@@ -533,7 +538,7 @@ module tb_keystore;
     done_release  <= '0;
     check_release <= '0;
     use_model[first] -= 2;
-    check("both users ended", 64'(dut.use_q[first]), 0);
+    check("both users ended", 64'(users_of(first)), 0);
     check("quiet after the last user", 64'(key_quiet[first]), 1);
 
     // a write turned down by the validator leaves no valid record either
@@ -560,7 +565,7 @@ module tb_keystore;
     @(negedge clk);
     lookup_req   <= '0;
     done_release <= '0;
-    check("claim and release crossing", 64'(dut.use_q[first]), 1);
+    check("claim and release crossing", 64'(users_of(first)), 1);
     give_back(1'b1, KEY_CLAIM_USE, first);
     use_model[first] = 0;
   endtask
@@ -651,7 +656,7 @@ module tb_keystore;
     use_model[first] = 0;
     check("reset partition's count cleared", 64'(key_quiet[first]), 1);
     check("record kept", 64'(key_valid[first]), 1);
-    check("other partition's count kept", 64'(dut.use_q[first+1]), 1);
+    check("other partition's count kept", 64'(users_of(first+1)), 1);
     give_back(1'b1, KEY_CLAIM_USE, first + 1);
 
     // a write claim cut off by the reset leaves no record
@@ -686,7 +691,7 @@ module tb_keystore;
     join
     check("claimed zeroization ok", 64'(response.ok), 1);
     zero_model(first, 2);
-    check("claim taken over by the engine", 64'(dut.zero_pending_q[first]), 0);
+    check("claim taken over by the engine", 64'(dut.zero_claimed[first]), 0);
 
     // a claim the validator gives back frees the record
     fill_record(SHARED, part, first, 2, KEY_KIND_P384);
@@ -726,7 +731,7 @@ module tb_keystore;
           repeat (10) @(negedge clk);
           if (users > 0) begin
             check("engine waits for every counted user", 64'(dut.state_q == ENGINE_WAIT), 1);
-            check("users counted", 64'(dut.use_q[first]), 64'(users));
+            check("users counted", 64'(users_of(first)), 64'(users));
           end
           for (int u = 0; u < users; u++) give_back(1'b1, KEY_CLAIM_USE, first);
           last_end = cycle;

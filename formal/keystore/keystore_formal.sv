@@ -452,11 +452,11 @@ module keystore_formal
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     always_comb begin
       if (rst_ni) begin
-        users_counted : assert (dut.use_q[s] == users_q[s]);
+        users_counted : assert (dut.use_q[s] + KEY_USE_W'(dut.use_pending[s]) == users_q[s]);
         writer_held : assert (key_writing[s] == writing_model[s]);
-        zero_marked : assert (dut.zero_pending_q[s] == pending_q[s]);
+        zero_marked : assert (dut.zero_claimed[s] == pending_q[s]);
         quiet_means_no_user : assert (key_quiet[s] == (users_q[s] == '0));
-        hold_matches : assert (dut.hold_q[s] == hold_q[s]);
+        hold_matches : assert (dut.record_held[s] == hold_q[s]);
       end
     end
   end
@@ -466,7 +466,7 @@ module keystore_formal
       // a claim is granted only on a record that no writer holds and no zeroization names
       user_on_usable_record :
       assert (!(lookup_granted && lookup_i.claim == KEY_CLAIM_USE)
-              || (dut.valid_q[lookup_i.slot[1:0]] && !writing_model[lookup_i.slot[1:0]]
+              || (dut.record_valid[lookup_i.slot[1:0]] && !writing_model[lookup_i.slot[1:0]]
                   && owns(lookup_i.slot, lookup_i.part)));
       writer_alone :
       assert (!(lookup_granted && lookup_i.claim == KEY_CLAIM_WRITE)

@@ -107,12 +107,44 @@ module srg_keystore
   } pipe_tag_t;
 
   // RECORD TABLE
-  logic        [  NUM_SLOTS-1:0] valid_q;
-  key_kind_e   [  NUM_SLOTS-1:0] kind_q;
-  length_t     [  NUM_SLOTS-1:0] length_q;
-  use_count_t  [  NUM_SLOTS-1:0] use_q;
-  logic        [  NUM_SLOTS-1:0] hold_q;  // a validated import or generation holds the record
-  logic        [  NUM_SLOTS-1:0] zero_pending_q;  // a KEY_ZEROIZE job has claimed the record
+  logic       [NUM_SLOTS-1:0] valid_q;
+  key_kind_e  [NUM_SLOTS-1:0] kind_q;
+  length_t    [NUM_SLOTS-1:0] length_q;
+  use_count_t [NUM_SLOTS-1:0] use_q;
+  logic       [NUM_SLOTS-1:0] hold_q;  // a validated import or generation holds the record
+  logic       [NUM_SLOTS-1:0] zero_pending_q;  // a KEY_ZEROIZE job has claimed the record
+
+  // CLAIM REGISTER
+  // A grant reaches the record table one cycle after the lookup. Every reader of the table sees the
+  // record through the views below, which add the registered grant, so the claim stays atomic.
+  logic                       grant_q;
+  key_claim_e                 grant_claim_q;
+  slot_id_t                   grant_slot_q;
+  length_t                    grant_length_q;
+  logic                       grant_length_ok_q;  // no install took the length write
+  logic       [NUM_SLOTS-1:0] grant_here;
+  logic       [NUM_SLOTS-1:0] use_pending;
+  logic       [NUM_SLOTS-1:0] record_valid;
+  logic       [NUM_SLOTS-1:0] record_held;
+  logic       [NUM_SLOTS-1:0] zero_claimed;
+  logic       [NUM_SLOTS-1:0] quiet;  // no user counted or granted
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_record_view
+    assign grant_here[s] = grant_q && grant_slot_q == slot_id_t'(s);
+    assign use_pending[s] = grant_here[s] && grant_claim_q == KEY_CLAIM_USE;
+    assign record_valid[s] = valid_q[s] &&
+        !(grant_here[s] && grant_claim_q inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO});
+    assign record_held[s] = hold_q[s] || (grant_here[s] && grant_claim_q == KEY_CLAIM_WRITE);
+    assign zero_claimed[s] = zero_pending_q[s] || (grant_here[s] && grant_claim_q == KEY_CLAIM_ZERO);
+    assign quiet[s] = use_q[s] == '0 && !use_pending[s];
+  end
+
+  function automatic length_t record_length(slot_id_t slot);
+    if (grant_q && grant_claim_q == KEY_CLAIM_WRITE && grant_length_ok_q && grant_slot_q == slot) begin
+      return grant_length_q;
+    end
+    return length_q[slot];
+  endfunction
 
   // KEY-GENERATION CONTEXTS
   logic        [  NUM_PARTS-1:0] kg_hold_q;
@@ -138,7 +170,7 @@ module srg_keystore
   logic                          engine_issue;
   logic                          engine_last;
 
-  assign record_free = !has_record_q || (use_q[record_q] == '0 && !writing[record_q]);
+  assign record_free = !has_record_q || (quiet[record_q] && !writing[record_q]);
   assign engine_active = (state_q == ZERO_WRITE) || (state_q == ZERO_READ);
   assign engine_issue = engine_active && (phase_i == FRAME_SHARED_PHASE) && !refused_q;
   assign engine_last = (word_q == SLOT_WORD_W'(SLOT_WORDS - 1)) && (offset_q == zero_length_q - 1);
@@ -291,15 +323,29 @@ module srg_keystore
 
   assign engine_searching = (state_q == ZERO_SEEK) || (state_q == ZERO_FIND);
 
+  // The highest candidate is found by a binary tree, because a loop that keeps the last match
+  // synthesizes to a chain through every slot. Node n has the children 2n and 2n+1, and the leaves
+  // start at COVER_LEAVES.
+  localparam int unsigned COVER_LEAVES = 2 ** $clog2(NUM_SLOTS);
+
+  logic     [2*COVER_LEAVES-1:1] cover_any;
+  slot_id_t [2*COVER_LEAVES-1:1] cover_index;
+
   always_comb begin
-    cover_found  = 1'b0;
-    cover_header = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if ((valid_q[s] || writing[s]) && slot_id_t'(s) <= cover_target_q) begin
-        cover_found  = 1'b1;
-        cover_header = slot_id_t'(s);
+    for (int s = 0; s < COVER_LEAVES; s++) begin
+      cover_any[COVER_LEAVES+s]   = 1'b0;
+      cover_index[COVER_LEAVES+s] = slot_id_t'(s);
+      if (s < NUM_SLOTS) begin
+        cover_any[COVER_LEAVES+s] = (record_valid[s] || writing[s]) &&
+            slot_id_t'(s) <= cover_target_q;
       end
     end
+    for (int n = COVER_LEAVES - 1; n >= 1; n--) begin
+      cover_any[n]   = cover_any[2*n] || cover_any[2*n+1];
+      cover_index[n] = cover_any[2*n+1] ? cover_index[2*n+1] : cover_index[2*n];
+    end
+    cover_found  = cover_any[1];
+    cover_header = cover_found ? cover_index[1] : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,8 +366,9 @@ module srg_keystore
     end
   end
 
-  assign cover_holds = cover_found_q &&
-      ({1'b0, cover_header_q} + SLOT_COUNT_W'(length_q[cover_header_q]) > {1'b0, cover_slot_q});
+  assign cover_holds = cover_found_q && ({1'b0, cover_header_q} + SLOT_COUNT_W'(record_length(
+      cover_header_q
+  )) > {1'b0, cover_slot_q});
   assign owner_waiting = cover_pending_q && owner_zero_req_i.valid && !owner_zero_ready_o &&
       cover_holds;
 
@@ -457,19 +504,19 @@ module srg_keystore
   always_comb begin
     writing = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      writing[s] = hold_q[s];
+      writing[s] = record_held[s];
       for (int p = 0; p < NUM_PARTS; p++) begin
         writing[s] |= kg_hold_q[p] && kg_slot_q[p] == slot_id_t'(s);
       end
-      engine_busy[s] = zero_pending_q[s]
+      engine_busy[s] = zero_claimed[s]
           || (state_q != ZERO_IDLE && has_record_q && record_q == slot_id_t'(s))
           || (owner_waiting && cover_header_q == slot_id_t'(s));
     end
   end
 
   // CLAIM
-  // The test of the record and the count it takes happen in the lookup cycle, so a writer that
-  // claims in the same or a later cycle always sees the user in its count.
+  // The test of the record happens in the lookup cycle and its grant is seen by every reader from
+  // the next cycle, so a writer that claims in the same or a later cycle sees the user in its count.
   logic lookup_owned;
   logic lookup_free;
   logic granted;
@@ -480,7 +527,7 @@ module srg_keystore
 
   always_comb begin
     unique case (lookup_i.claim)
-      KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && valid_q[lookup_i.slot];
+      KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && record_valid[lookup_i.slot];
       KEY_CLAIM_WRITE: granted = lookup_free;
       default: granted = 1'b0;
     endcase
@@ -496,6 +543,23 @@ module srg_keystore
       !(state_q != ZERO_IDLE && has_record_q && record_q == install_i.slot);
   assign zero_taken = (state_q == ZERO_FIND) && !from_owner_q;
 
+  // A grant whose partition is cleared in the same cycle is void, as the clear would have taken it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= 1'b0;
+      grant_claim_q <= KEY_CLAIM_NONE;
+      grant_slot_q <= '0;
+      grant_length_q <= '0;
+      grant_length_ok_q <= 1'b0;
+    end else begin
+      grant_q <= granted && !part_clear_i[PART_W'(lookup_i.part)];
+      grant_claim_q <= lookup_i.claim;
+      grant_slot_q <= lookup_i.slot;
+      grant_length_q <= lookup_i.length;
+      grant_length_ok_q <= !install_ok;
+    end
+  end
+
   function automatic logic released(key_use_t given, slot_id_t slot, key_claim_e claim);
     return given.valid && given.claim == claim && given.slot == slot;
   endfunction
@@ -509,14 +573,12 @@ module srg_keystore
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         slot_id_t   slot;
-        logic       here;
         logic       cleared;
         use_count_t use_ends;
         logic       write_ends;
         logic       zero_ends;
 
         slot = slot_id_t'(s);
-        here = granted && lookup_i.slot == slot;
         cleared = part_clear_i[PART_W'(owner_i[s].owner)] && owner_i[s].assigned;
         use_ends = use_count_t'(released(check_release_i, slot, KEY_CLAIM_USE)) +
             use_count_t'(released(done_release_i, slot, KEY_CLAIM_USE));
@@ -525,17 +587,10 @@ module srg_keystore
         zero_ends = released(check_release_i, slot, KEY_CLAIM_ZERO) ||
             (zero_taken && zero_first_q == slot);
 
-        use_q[s] <= use_q[s] + use_count_t'(here && lookup_i.claim == KEY_CLAIM_USE) - use_ends;
-        if (here && lookup_i.claim == KEY_CLAIM_WRITE) begin
-          hold_q[s] <= 1'b1;
-        end else if (write_ends) begin
-          hold_q[s] <= 1'b0;
-        end
-        if (here && lookup_i.claim == KEY_CLAIM_ZERO) begin
-          zero_pending_q[s] <= 1'b1;
-        end else if (zero_ends) begin
-          zero_pending_q[s] <= 1'b0;
-        end
+        // A release in the cycle after the grant ends the claim that grant made.
+        use_q[s] <= use_q[s] + use_count_t'(use_pending[s]) - use_ends;
+        hold_q[s] <= record_held[s] && !write_ends;
+        zero_pending_q[s] <= zero_claimed[s] && !zero_ends;
 
         // A reset partition has no jobs left, so the claims of its records are void.
         if (cleared) begin
@@ -545,11 +600,9 @@ module srg_keystore
         end
       end
 
+      valid_q <= record_valid;
       if (install_ok) begin
         valid_q[install_i.slot] <= 1'b1;
-      end
-      if (granted && lookup_i.claim inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO}) begin
-        valid_q[lookup_i.slot] <= 1'b0;
       end
       if (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad)) begin
         valid_q[from_owner_q?cover_header_q : zero_first_q] <= 1'b0;
@@ -561,21 +614,21 @@ module srg_keystore
   end
 
   always_ff @(posedge clk_i) begin
-    if (install_ok) begin
-      kind_q[install_i.slot]   <= install_i.kind;
-      length_q[install_i.slot] <= install_i.length;
-    end else if (granted && lookup_i.claim == KEY_CLAIM_WRITE) begin
-      length_q[lookup_i.slot] <= lookup_i.length;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (install_ok && install_i.slot == slot_id_t'(s)) begin
+        kind_q[s]   <= install_i.kind;
+        length_q[s] <= install_i.length;
+      end else if (grant_here[s] && grant_claim_q == KEY_CLAIM_WRITE && grant_length_ok_q) begin
+        length_q[s] <= grant_length_q;
+      end
     end
   end
 
   // A generated record is installed while its context still holds it.
-  assign key_valid_o   = valid_q & ~writing;
+  assign key_valid_o   = record_valid & ~writing;
   assign key_writing_o = writing;
 
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_quiet
-    assign key_quiet_o[s] = use_q[s] == '0;
-  end
+  assign key_quiet_o   = quiet;
 
   // KEY-GENERATION HOLDS
   // A context holds its record from the cycle it takes the request until it is free again,
@@ -597,7 +650,7 @@ module srg_keystore
   end
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_kg_quiet
-    assign kg_quiet_o[p] = use_q[kg_slot_q[p]] == '0;
+    assign kg_quiet_o[p] = quiet[kg_slot_q[p]];
   end
 
   // LOOKUP
@@ -608,12 +661,12 @@ module srg_keystore
       lookup_q <= '0;
     end else if (lookup_i.valid) begin
       lookup_q.owned <= lookup_owned;
-      lookup_q.valid <= valid_q[lookup_i.slot];
+      lookup_q.valid <= record_valid[lookup_i.slot];
       lookup_q.busy <= engine_busy[lookup_i.slot];
       lookup_q.writing <= writing[lookup_i.slot];
       lookup_q.granted <= granted;
-      lookup_q.kind <= valid_q[lookup_i.slot] ? kind_q[lookup_i.slot] : KEY_KIND_NONE;
-      lookup_q.length <= valid_q[lookup_i.slot] ? length_q[lookup_i.slot] : '0;
+      lookup_q.kind <= record_valid[lookup_i.slot] ? kind_q[lookup_i.slot] : KEY_KIND_NONE;
+      lookup_q.length <= record_valid[lookup_i.slot] ? record_length(lookup_i.slot) : '0;
     end
   end
 
@@ -646,10 +699,11 @@ module srg_keystore
   ));
   a_use_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    granted && lookup_i.claim == KEY_CLAIM_USE |-> use_q[lookup_i.slot] != '1);
+    granted && lookup_i.claim == KEY_CLAIM_USE |->
+      {1'b0, use_q[lookup_i.slot]} + use_pending[lookup_i.slot] < {1'b0, {KEY_USE_W{1'b1}}});
   a_hold_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    kg_claim_i.valid |-> hold_q[kg_claim_i.slot] && !kg_hold_q[PART_W'(kg_claim_i.part)]);
+    kg_claim_i.valid |-> record_held[kg_claim_i.slot] && !kg_hold_q[PART_W'(kg_claim_i.part)]);
   for (genvar r = 0; r < 2; r++) begin : g_check_release
     key_use_t given;
     key_use_t other;
@@ -662,9 +716,10 @@ module srg_keystore
     a_release_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       given.valid && !part_clear_i[PART_W'(owner_i[given.slot].owner)] |->
-        (given.claim == KEY_CLAIM_USE && use_q[given.slot] > use_count_t'(same_use))
-        || (given.claim == KEY_CLAIM_WRITE && hold_q[given.slot])
-        || (given.claim == KEY_CLAIM_ZERO && zero_pending_q[given.slot]));
+        (given.claim == KEY_CLAIM_USE &&
+          {1'b0, use_q[given.slot]} + use_pending[given.slot] > (KEY_USE_W + 1)'(same_use))
+        || (given.claim == KEY_CLAIM_WRITE && record_held[given.slot])
+        || (given.claim == KEY_CLAIM_ZERO && zero_claimed[given.slot]));
   end
   a_no_grant_writing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -672,7 +727,7 @@ module srg_keystore
   a_engine_waits_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == ZERO_WRITE || state_q == ZERO_READ) && has_record_q |->
-      use_q[record_q] == '0 && !writing[record_q]);
+      quiet[record_q] && !writing[record_q]);
   a_job_zero_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_zero_req_i.valid && !job_zero_ready_o |=> job_zero_req_i.valid &&
