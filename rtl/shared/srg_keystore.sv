@@ -114,15 +114,22 @@ module srg_keystore
   logic       [NUM_SLOTS-1:0] hold_q;  // a validated import or generation holds the record
   logic       [NUM_SLOTS-1:0] zero_pending_q;  // a KEY_ZEROIZE job has claimed the record
 
-  // CLAIM REGISTER
-  // A grant reaches the record table one cycle after the lookup. Every reader of the table sees the
-  // record through the views below, which add the registered grant, so the claim stays atomic.
+  // CLAIM AND INSTALL REGISTERS
+  // A grant or an install reaches the record table one cycle after it is taken. Every reader of
+  // the table sees the record through the views below, which add the registered grant and install,
+  // so a claim stays atomic and an install shows from the cycle after it.
   logic                       grant_q;
   key_claim_e                 grant_claim_q;
   slot_id_t                   grant_slot_q;
   length_t                    grant_length_q;
   logic                       grant_length_ok_q;  // no install took the length write
+  logic                       install_q;
+  logic                       install_sets_valid_q;  // no engine cleared the slot meanwhile
+  slot_id_t                   install_slot_q;
+  key_kind_e                  install_kind_q;
+  length_t                    install_length_q;
   logic       [NUM_SLOTS-1:0] grant_here;
+  logic       [NUM_SLOTS-1:0] install_here;
   logic       [NUM_SLOTS-1:0] use_pending;
   logic       [NUM_SLOTS-1:0] record_valid;
   logic       [NUM_SLOTS-1:0] record_held;
@@ -131,8 +138,9 @@ module srg_keystore
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_record_view
     assign grant_here[s] = grant_q && grant_slot_q == slot_id_t'(s);
+    assign install_here[s] = install_q && install_slot_q == slot_id_t'(s);
     assign use_pending[s] = grant_here[s] && grant_claim_q == KEY_CLAIM_USE;
-    assign record_valid[s] = valid_q[s] &&
+    assign record_valid[s] = (valid_q[s] || (install_here[s] && install_sets_valid_q)) &&
         !(grant_here[s] && grant_claim_q inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO});
     assign record_held[s] = hold_q[s] || (grant_here[s] && grant_claim_q == KEY_CLAIM_WRITE);
     assign zero_claimed[s] = zero_pending_q[s] || (grant_here[s] && grant_claim_q == KEY_CLAIM_ZERO);
@@ -140,10 +148,20 @@ module srg_keystore
   end
 
   function automatic length_t record_length(slot_id_t slot);
+    if (install_q && install_slot_q == slot) begin
+      return install_length_q;
+    end
     if (grant_q && grant_claim_q == KEY_CLAIM_WRITE && grant_length_ok_q && grant_slot_q == slot) begin
       return grant_length_q;
     end
     return length_q[slot];
+  endfunction
+
+  function automatic key_kind_e record_kind(slot_id_t slot);
+    if (install_q && install_slot_q == slot) begin
+      return install_kind_q;
+    end
+    return kind_q[slot];
   endfunction
 
   // KEY-GENERATION CONTEXTS
@@ -523,7 +541,23 @@ module srg_keystore
 
   assign lookup_owned = owner_i[lookup_i.slot].assigned &&
       (owner_i[lookup_i.slot].owner == lookup_i.part);
-  assign lookup_free = lookup_owned && !writing[lookup_i.slot] && !engine_busy[lookup_i.slot];
+
+  // The state of the looked-up slot is taken from its own comparators, not from the per-slot
+  // vectors, so the late owner-change search joins after the slot multiplexers.
+  logic lookup_writing;
+  logic lookup_busy;
+
+  always_comb begin
+    lookup_writing = record_held[lookup_i.slot];
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      lookup_writing |= kg_hold_q[p] && kg_slot_q[p] == lookup_i.slot;
+    end
+    lookup_busy = zero_claimed[lookup_i.slot]
+        || (state_q != ZERO_IDLE && has_record_q && record_q == lookup_i.slot)
+        || (owner_waiting && cover_header_q == lookup_i.slot);
+  end
+
+  assign lookup_free = lookup_owned && !lookup_writing && !lookup_busy;
 
   always_comb begin
     unique case (lookup_i.claim)
@@ -557,6 +591,31 @@ module srg_keystore
       grant_slot_q <= lookup_i.slot;
       grant_length_q <= lookup_i.length;
       grant_length_ok_q <= !install_ok;
+    end
+  end
+
+  // An engine that clears the installed slot in the install cycle wins over the install.
+  logic     engine_clears;
+  slot_id_t engine_clear_slot;
+
+  assign engine_clears = (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad))
+      || (engine_issue && state_q == ZERO_WRITE && word_q == '0);
+  assign engine_clear_slot = (state_q == ZERO_FIND) ?
+      (from_owner_q ? cover_header_q : zero_first_q) : engine_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_q <= 1'b0;
+      install_sets_valid_q <= 1'b0;
+      install_slot_q <= '0;
+      install_kind_q <= KEY_KIND_NONE;
+      install_length_q <= '0;
+    end else begin
+      install_q <= install_ok;
+      install_sets_valid_q <= !(engine_clears && engine_clear_slot == install_i.slot);
+      install_slot_q <= install_i.slot;
+      install_kind_q <= install_i.kind;
+      install_length_q <= install_i.length;
     end
   end
 
@@ -601,9 +660,6 @@ module srg_keystore
       end
 
       valid_q <= record_valid;
-      if (install_ok) begin
-        valid_q[install_i.slot] <= 1'b1;
-      end
       if (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad)) begin
         valid_q[from_owner_q?cover_header_q : zero_first_q] <= 1'b0;
       end
@@ -615,9 +671,9 @@ module srg_keystore
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (install_ok && install_i.slot == slot_id_t'(s)) begin
-        kind_q[s]   <= install_i.kind;
-        length_q[s] <= install_i.length;
+      if (install_here[s]) begin
+        kind_q[s]   <= install_kind_q;
+        length_q[s] <= install_length_q;
       end else if (grant_here[s] && grant_claim_q == KEY_CLAIM_WRITE && grant_length_ok_q) begin
         length_q[s] <= grant_length_q;
       end
@@ -662,10 +718,10 @@ module srg_keystore
     end else if (lookup_i.valid) begin
       lookup_q.owned <= lookup_owned;
       lookup_q.valid <= record_valid[lookup_i.slot];
-      lookup_q.busy <= engine_busy[lookup_i.slot];
-      lookup_q.writing <= writing[lookup_i.slot];
+      lookup_q.busy <= lookup_busy;
+      lookup_q.writing <= lookup_writing;
       lookup_q.granted <= granted;
-      lookup_q.kind <= record_valid[lookup_i.slot] ? kind_q[lookup_i.slot] : KEY_KIND_NONE;
+      lookup_q.kind <= record_valid[lookup_i.slot] ? record_kind(lookup_i.slot) : KEY_KIND_NONE;
       lookup_q.length <= record_valid[lookup_i.slot] ? record_length(lookup_i.slot) : '0;
     end
   end
