@@ -123,6 +123,7 @@ module srg_keystore
   slot_id_t                   grant_slot_q;
   length_t                    grant_length_q;
   logic                       grant_length_ok_q;  // no install took the length write
+  logic                       grant_void_q;  // the partition was cleared in the grant cycle
   logic                       install_q;
   logic                       install_sets_valid_q;  // no engine cleared the slot meanwhile
   slot_id_t                   install_slot_q;
@@ -139,11 +140,13 @@ module srg_keystore
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_record_view
     assign grant_here[s] = grant_q && grant_slot_q == slot_id_t'(s);
     assign install_here[s] = install_q && install_slot_q == slot_id_t'(s);
-    assign use_pending[s] = grant_here[s] && grant_claim_q == KEY_CLAIM_USE;
+    assign use_pending[s] = grant_here[s] && !grant_void_q && grant_claim_q == KEY_CLAIM_USE;
     assign record_valid[s] = (valid_q[s] || (install_here[s] && install_sets_valid_q)) &&
         !(grant_here[s] && grant_claim_q inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO});
-    assign record_held[s] = hold_q[s] || (grant_here[s] && grant_claim_q == KEY_CLAIM_WRITE);
-    assign zero_claimed[s] = zero_pending_q[s] || (grant_here[s] && grant_claim_q == KEY_CLAIM_ZERO);
+    assign record_held[s] = hold_q[s] ||
+        (grant_here[s] && !grant_void_q && grant_claim_q == KEY_CLAIM_WRITE);
+    assign zero_claimed[s] = zero_pending_q[s] ||
+        (grant_here[s] && !grant_void_q && grant_claim_q == KEY_CLAIM_ZERO);
     assign quiet[s] = use_q[s] == '0 && !use_pending[s];
   end
 
@@ -577,7 +580,7 @@ module srg_keystore
       !(state_q != ZERO_IDLE && has_record_q && record_q == install_i.slot);
   assign zero_taken = (state_q == ZERO_FIND) && !from_owner_q;
 
-  // A grant whose partition is cleared in the same cycle is void, as the clear would have taken it.
+  // A partition clear in the grant cycle voids the claim but not the grant's valid bit and length.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q <= 1'b0;
@@ -585,8 +588,10 @@ module srg_keystore
       grant_slot_q <= '0;
       grant_length_q <= '0;
       grant_length_ok_q <= 1'b0;
+      grant_void_q <= 1'b0;
     end else begin
-      grant_q <= granted && !part_clear_i[PART_W'(lookup_i.part)];
+      grant_q <= granted;
+      grant_void_q <= part_clear_i[PART_W'(lookup_i.part)];
       grant_claim_q <= lookup_i.claim;
       grant_slot_q <= lookup_i.slot;
       grant_length_q <= lookup_i.length;
