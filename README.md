@@ -101,6 +101,8 @@ Every figure below names the make target that measured it.
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.14 ns slack (synthesis estimate of the layout), 1,146k cells, 124k registers, 21.8 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
+| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.45 ns slack (synthesis estimate), 89k cells | `make synth-keystore` |
+| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.13 ns slack (synthesis estimate), 97k cells | `make synth-qmgr` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager bounded to depth 33 with one ring record reached, its burst, hold and reset rules proved by PDR; key store ownership and record claims by induction, zeroization bounded to depth 40 | `make formal` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
