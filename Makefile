@@ -280,6 +280,16 @@ synth-eccseq:
 synth-keygen: $(BUILD)/lists/keygen/keygen.f
 	$(call synth_unit,srg_keygen,$<,syn/srg_keygen.sdc,$(BUILD)/synth/keygen)
 
+# The scheduler's job queue is too large for registers, so the scheduler is synthesized with its
+# SRAM macros like the whole build.
+.PHONY: synth-sched
+synth-sched: $(BUILD)/lists/sched.elab.f
+	$(call synth_top,srg_sched,$<,syn/srg_sched.sdc,$(BUILD)/synth/sched,$(call \
+	  cfg_literal,default),$(SRAM_MACROS),u_queue u_sub u_deficit u_ready u_pick u_done u_crt)
+
+$(BUILD)/lists/sched.elab.f: FORCE
+	$(call write_list,rtl/common.f rtl/sram_models.f rtl/shared.f,$@,$(SRAM_MODELS))
+
 # FORMAL PROOFS
 # Each unit lists its tasks in FORMAL_TASKS_<unit>, and each task is one SymbiYosys run in its own
 # folder under build/formal/<unit>. The report gives every task's mode, depth, result and wall
