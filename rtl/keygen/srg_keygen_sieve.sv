@@ -171,10 +171,26 @@ module srg_keygen_sieve
   end
 
   assign difference = {1'b0, ref_q} - {1'b0, top_q};
-  assign magnitude = difference[TopW] ? -difference : difference;
-  assign threshold = half_top_i ? (TopW + 1)'(1) : (TopW + 1)'(1) << 28;
-  assign close_o = magnitude <= threshold;
-  assign above_o = difference[TopW];
+  assign magnitude  = difference[TopW] ? -difference : difference;
+  assign threshold  = half_top_i ? (TopW + 1)'(1) : (TopW + 1)'(1) << 28;
+
+  // The comparison is registered to keep the wide subtract off the executor's state update. Each
+  // word keeps the sieve busy for Steps cycles, so the registers settle before ready_o returns.
+  logic close_q;
+  logic above_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q <= 1'b0;
+      above_q <= 1'b0;
+    end else begin
+      close_q <= magnitude <= threshold;
+      above_q <= difference[TopW];
+    end
+  end
+
+  assign close_o = close_q;
+  assign above_o = above_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
