@@ -147,6 +147,7 @@ module srg_keygen_sieve
   logic [TopW-1:0] top_q;
   logic [     1:0] seen_q;
   logic [  TopW:0] difference;
+  logic [  TopW:0] reverse;  // top words of q minus those of p
   logic [  TopW:0] magnitude;
   logic [  TopW:0] threshold;
 
@@ -170,8 +171,11 @@ module srg_keygen_sieve
     end
   end
 
+  // Both differences are formed side by side. Negating the first after its sign is known gave
+  // synthesis a chain of two wide carries.
   assign difference = {1'b0, ref_q} - {1'b0, top_q};
-  assign magnitude  = difference[TopW] ? -difference : difference;
+  assign reverse    = {1'b0, top_q} - {1'b0, ref_q};
+  assign magnitude  = difference[TopW] ? reverse : difference;
   assign threshold  = half_top_i ? (TopW + 1)'(1) : (TopW + 1)'(1) << 28;
 
   // The comparison is registered to keep the wide subtract off the executor's state update. Each
