@@ -274,8 +274,9 @@ it unless the status is ``OK``.
      - ``RSA_MR_ROUND``
      - ``src0`` odd candidate ``w`` of exactly ``n`` bits (a shorter one completes with
        ``OUT_OF_RANGE``), ``src1`` witness ``a`` with 1 < a < w - 1. One Miller-Rabin round. No result buffer; the result code is 1 when the round
-       passes. A candidate whose w - 1 is divisible by 2^65 always gets result code 0. With
-       ``PUBLIC`` the round may stop as soon as the outcome is known.
+       passes. A candidate whose w - 1 is divisible by 2^65 always gets result code 0
+       (`Miller-Rabin limit`_). With ``PUBLIC`` the round may stop as soon as the outcome is
+       known.
    * - 0x03
      - ``RSA_CRT_SIGN``
      - ``key_slot`` an RSA record of size ``n``, ``src0`` message ``x`` (``n`` bits). ``dst0``
@@ -336,6 +337,17 @@ curve of ``b`` bits occupies ``ceil(b / 64)`` words, and a point is its x coordi
 y coordinate.
 
 Any other opcode completes with ``BAD_OPCODE``.
+
+Miller-Rabin limit
+^^^^^^^^^^^^^^^^^^
+
+Let w - 1 = 2^s d with d odd. A round compares its value with 1 and with w - 1 only during the
+last 64 squarings of a^(w-1), and takes the bits of w - 1 above them by a fixed window. Public and
+private rounds run this one schedule and are charged one cost per size (``doc/cost.rst``). A
+candidate with s above 64 is therefore never seen to pass, and its round gets result code 0 even
+when w is prime, with or without ``PUBLIC``. Among random odd candidates this happens with
+probability 2^-64. A host that must test a candidate of the form 2^s d + 1 with s above 64 has to
+use another method.
 
 Status codes
 ~~~~~~~~~~~~
@@ -472,10 +484,13 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
 - Jobs of one partition may complete out of order. Each completion record is written at
   ``CQ_TAIL``, then ``CQ_TAIL`` advances, then the completion interrupt status bit is set. A record
   is written only after every result write of its job has its write response.
-- The block fetches a descriptor only when the partition has fewer jobs in flight than its quota,
-  the staging region has room for the job's operands, and the completion ring has room for a record
-  for every job in flight plus this one (records in the ring + jobs in flight + 2 <= ring size). A
-  completion therefore never waits for ring space.
+- The block fetches a descriptor only when the partition has fewer jobs in flight than its quota
+  and the completion ring has room for a record for every job in flight plus this one (records in
+  the ring + jobs in flight + 2 <= ring size). A completion therefore never waits for ring space.
+- A validated job whose operands do not fit in the free part of its partition's staging region
+  waits until older jobs of the partition release theirs. Staging is freed in placement order, so
+  a job that keeps its staged words for long (the e word of an ``RSA_KEYGEN``) holds back the
+  staging of the partition's later jobs, never another partition's.
 - The descriptor read of a partition whose ring has just become non-empty is issued two cycles after
   the ``SQ_TAIL`` write when no other partition is waiting, and each partition ahead of it in round
   robin adds at most two cycles plus any ``ARREADY`` stall.
@@ -628,7 +643,9 @@ An ECC record is a header slot (word 0: bits 7:0 type, 2 for P-256, 3 for P-384,
 4 for P-521 and 5 for X25519, bits 23:8 the curve size in bits; word 1: record length in slots)
 followed by the private scalar d and the public point (x then y back to back, or u for X25519),
 each field starting on a slot boundary. The record is 3 slots for P-256 and X25519, 4 for P-384
-and 6 for P-521.
+and 6 for P-521. An import writes every word of the record, and the words of a slot after the
+value of its field are zero, so no word of an earlier key stays in the slots. A key generation
+writes the public point and the header the same way.
 
 ECC operations
 ~~~~~~~~~~~~~~

@@ -29,7 +29,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
    * - ``test-core-ecc``
      - ECC operations on one core (P-256 and X25519 in CI, every curve in ``test-core-ecc-full``):
        results against Python's cryptography, exact r and s, the corner cases, equal cycles equal
-       to the cost functions (ten keys a private operation in CI, fifty in the full run);
+       to the cost functions (ten keys a private operation in CI, fifty in the full run), imports
+       over slots that hold another key's words, and the last point check forced to fail;
        ``check-programs`` and ``check-early-ends`` run the programs and the early-end formulas on
        the word-level model
    * - ``test-divstep``
@@ -49,7 +50,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
        counters checked and the charge, CRT-reset and known-nonce tests
        (``test-top-ecc-full`` adds P-384, P-521 and many X25519 jobs)
    * - ``test-top-sweep``
-     - a small RSA-512 set on every shipped build, so that every parameter is tested at both
+     - RSA at 512 and 1,024 bits, the reset tests, P-256 signatures and verification, X25519 and
+       a P-256 key generation on every shipped build, so that every parameter is tested at both
        ends of its range (outside CI)
    * - ``perf-sign``, ``perf-fair``, ``perf-flood``
      - the performance and fairness targets on the default build (outside CI)
@@ -68,12 +70,58 @@ The testbench also checks on the observation points:
 - every core's hold, from its dispatch cycle to its end report, equals the cycles it reports,
   and each record's charge equals the sum of the holds of its job,
 - every core key-store request comes from the partition that owns the slot,
-- the alarm stays low in every test that does not expect it,
+- the alarm stays low in every test that does not expect it. ``ecc_fault`` forces the last point
+  check of one ``ECDH`` to fail in its core and expects ``FAULT``, no output-slot write, the
+  ``ECDH`` ``FAULT`` charge, the ``POINT`` cause for that partition alone, and the other
+  partition's job on the other core completing as usual,
 - at quiet points, ``BUSY`` and ``CHARGED`` of each partition equal the sum of its records'
   charges plus the cycles of its aborted jobs (``charges``).
 
 Each build is selected in the testbench with ``TB_BUILD_CFG``, set to the name of the build's
 constant in the build table of the Makefile.
+
+A wait for records ends with a failure when no record arrives for its stall limit. A job can hold
+its core for its whole charge without a record, so the limit is 400,000 cycles for the bus and
+host plus the longest charge the model gives for a job queued so far. The waits of the 1,024-bit
+tests also allow the sum of the charges queued, which the one-core, two-PE build needs.
+
+Resets
+------
+
+The reset tests follow the specification's reset rules. Each reset is applied alone and in
+mid-traffic, and each port is used in the first cycle after the reset ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it does
+   * - ``reset_idle``
+     - global reset of an idle, fully configured block while the APB, page and entropy ports
+       present transfers and the AXI4 manager sees every ready high. Nothing may be taken in
+       reset. In the first cycle after it, the page read and write and the entropy word must be
+       taken and an APB setup phase must complete in the next. Every register then holds its
+       reset value. On the one-core build the first word is an import's blinding word, and the
+       signature that follows is predicted exactly from the next words.
+   * - ``global_reset``
+     - global reset while jobs run on two partitions, with the same first-cycle accesses
+   * - ``part_reset_idle``
+     - reset of an idle partition, with page writes back to back until one is accepted, which
+       must be the value the page then holds. The page returns to its reset values, while the
+       weight, quota, windows and key record are kept and the record signs afterwards.
+   * - ``part_reset``, ``part_reset_crt``
+     - partition reset with a result burst stopped after its first beat, with and without two
+       signatures on the cores
+   * - ``part_reset_read``, ``part_reset_write``
+     - partition reset while the read data or the write response of one of its bursts is held
+       by the memory. ``PART_RESET_DONE`` must stay clear for the 4,000 cycles of the hold, and
+       the partition's next jobs must be unaffected by the late data.
+   * - ``reset_access``
+     - page reads back to back through a partition reset in mid-traffic, the first accepted one
+       within eight cycles of ``PART_RESET_DONE``
+   * - ``reset_crt_in_flight``
+     - partition reset while both halves of a signature run and a record write is on the bus
 
 Performance runs
 ----------------
@@ -344,22 +392,36 @@ Coverage
 line, branch and user coverage, runs each with its CI arguments from random register values, and
 merges the data with ``verilator_coverage``. The check counts the points of ``rtl/`` merged over
 instances and runs, reports them per unit and in total, and fails below 90% of lines or of
-branches, when a testbench does not build or fails, or when a cover point of
-``dv/coverage/cover_points.txt`` is not hit. Testbench files are not counted.
-
-Exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its reason. Today they are
-the behavioral models of the SRAM macros, which synthesis replaces by the macros. Code that no
-build elaborates (the macro tiling of the RAM wrappers, generate branches of other
-configurations) has no points and is not counted either.
+branches, when a testbench does not build or fails a run, or when a cover point of
+``dv/coverage/cover_points.txt`` is not hit. Testbench files are not counted. Every unit below
+90% is listed with its uncovered lines, and the whole list is written to
+``build/coverage/gaps.txt``.
 
 Verilator counts a line point per block of statements and a branch point per arm of each
-``if``, ``case`` and conditional operator. The figures below are from the first run of
-``make coverage``. It fails today: the register file and guard testbenches fail under Verilator
-from random register values (``regs``: 803 mismatches, among them ``BRESP`` on page writes;
-``guard``: a result offered and the alarm seen in reset at cycle 0), the register file run stops
-before it writes any data, and the top-level testbench had not finished building when the
-figures were taken. ``srg_regs`` and ``srg_top`` therefore have no points yet, and the total
-covers the other units only.
+``if``, ``case`` and conditional operator. Exclusions are listed in
+``dv/coverage/exclusions.tsv``, each with its reason. Today they are the behavioral models of the
+SRAM macros, which synthesis replaces by the macros, and the RAM wrappers' functions that pick
+the macro tiling at elaboration. Code that no build elaborates (generate branches of other
+configurations) has no points and is not counted either.
+
+The top level is measured on the two-core build of ``tb_top`` (two cores, four partitions,
+2,048 bits), which also runs most CI top-level tests. It runs the RSA and host tests of the CI
+set on that build (``TOP_TESTS_SMALL``). The ECC and key-generation tests of the same build are
+left out. Under Verilator with coverage the build simulates about 3,000 cycles per second of
+processor time, so a P-256 signature (about 900,000 cycles) takes five minutes and an RSA-512
+key generation takes hours. The ECC sequencer and the divstep engine are therefore measured by
+their unit testbenches (``core_ecc`` and ``divstep``). The key generator is measured only where
+the top-level RSA tests reach it.
+
+We run each top-level test in a ``fork`` of its own. Verilator inlines every task at each call,
+and with all tests in one process the testbench became a single function of 828,000 lines of
+C++ that did not compile in half an hour. Split by test, the build took 28 minutes with two
+compile jobs on a loaded machine.
+
+The figures below are from one run of the ``make coverage`` testbenches, merged and checked as
+the target does. The key generator's own testbench is not in the set, because its models divide
+8,192-bit numbers, which Verilator refuses. Lines meet the target and branches do not, so the
+check fails.
 
 .. list-table::
    :header-rows: 1
@@ -374,38 +436,70 @@ covers the other units only.
      - 100.0% (11/11)
      - 100.0% (30/30)
    * - core
-     - 79.4% (50/63)
-     - 96.7% (116/120)
+     - 81.9% (59/72)
+     - 97.6% (162/166)
+   * - divstep
+     - 100.0% (154/154)
+     - 100.0% (232/232)
+   * - eccseq
+     - 96.1% (769/800)
+     - 96.1% (73/76)
    * - entropy
-     - 100.0% (14/14)
+     - 100.0% (15/15)
      - 100.0% (26/26)
    * - expseq
-     - 94.9% (444/468)
-     - 96.6% (112/116)
+     - 95.9% (583/608)
+     - 96.4% (106/110)
    * - guard
-     - 100.0% (24/24)
-     - 94.7% (36/38)
+     - 100.0% (29/29)
+     - 100.0% (48/48)
+   * - keygen
+     - 25.9% (51/197)
+     - 27.9% (63/226)
    * - keystore
-     - 93.5% (29/31)
+     - 96.8% (30/31)
      - 100.0% (68/68)
    * - mmul
-     - 94.4% (85/90)
-     - 94.9% (74/78)
+     - 94.5% (86/91)
+     - 95.0% (76/80)
    * - qmgr
-     - 92.0% (161/175)
-     - 94.5% (274/290)
+     - 91.0% (201/221)
+     - 95.2% (295/310)
+   * - regs
+     - 99.4% (171/172)
+     - 94.7% (108/114)
    * - sched
-     - 100.0% (81/81)
-     - 97.1% (99/102)
-   * - total without regs and top
-     - 94.2% (943/1001)
-     - 96.5% (899/932)
+     - 99.0% (98/99)
+     - 98.4% (124/126)
+   * - top
+     - 100.0% (2/2)
+     - 100.0% (6/6)
+   * - total
+     - 90.5% (2,303/2,546)
+     - 88.0% (1,481/1,682)
 
-The largest gaps are the core's RAM block (``srg_core_rams``, 11 line points), the sequencer and
-its decoder (20 line points), and the queue manager's cost unit and validator (6 line and 10
-branch points). Nine of the ten cover points are hit. ``quota_reached`` (a ring with work that
-waits at its quota) is hit by no run, so the queue manager test needs a case that holds a
-partition at its quota while descriptors wait.
+All ten cover points are hit, ``quota_reached`` by the queue manager test's case that holds a
+ring at a quota of two. The top-level runs alone give 55.4% of lines and 73.6% of branches.
+
+The units below 90% are these:
+
+- ``keygen`` (25.9% of lines, 27.9% of branches). Only the validation and refusal paths are
+  reached, from the top-level RSA tests. The executor (``srg_keygen_exec.sv``), the sieve, the
+  product unit and the fetch of e are not run under Verilator at all. Its 163 missed branches
+  keep the total below 90%.
+- ``core`` (81.9% of lines, 97.6% of branches). The misses are the bank and RAM selection
+  functions of ``srg_core_rams.sv`` (lines 97-100, 117-119 and 352-355), the drain state's
+  wait and the default arm of the job state machine in ``srg_core.sv`` (lines 121 and 142).
+
+Without the key generator the other units give 95.9% of lines and 97.4% of branches. Every
+uncovered line is listed in ``build/coverage/gaps.txt`` after a run.
+
+The measured parts of one run took these wall times with two jobs on a machine whose load
+average was about 30 on eight cores: 28.6 minutes for the top-level build, 1 to 3.5 minutes for
+each unit build, 1,918 seconds for the 19 top-level runs one after another (public 448 s and
+crt 523 s the longest), about 10 minutes for the ``core`` run and 183 seconds for ``core_ecc``.
+``make coverage`` was not timed from start to end. It does not fit the half hour of CI on such a
+machine, so it stays a separate target.
 
 Cases not yet covered
 ---------------------
@@ -414,19 +508,16 @@ These cases come from the design review. The rule for each is in the design or i
 specification, and the directed test is still to be written.
 
 - Two partitions request key generation while one runs an RSA-4096 key generation. The second
-  request's first sub-job starts when the first core frees plus 200 cycles.
-- A signature queued on slots that a generation, an import or a zeroization then rewrites (review
-  case K2). The key store's claims are tested in its unit test and proved in ``claim``, and the
-  statuses of each order are in the specification (``doc/interface.rst``, "Record state and
-  users"), but the top-level sequences are not written yet.
-- An ECC output point off its curve (``FAULT`` and the point alarm), which needs a fault in the
-  core.
+  request's first sub-job starts when the first core frees plus 200 cycles. The same case runs
+  with an RSA-2048 generation (``kg_light_load_long``).
 - A verify failure with ``HALT_ON_ALARM`` set must stop only its partition. A verify failure needs
   a fault in the core, so no top-level test raises one.
 - Zeroization of a record while an import or a signature on it waits for a core.
 
-The other review cases run at the top level: the overflow FIFO at a full quota
-(``overflow_quota``), the import of a composite prime (``composite_import``), a partition reset
+The other review cases run at the top level: a signature queued on slots that a generation, an
+import or a zeroization then rewrites (``kg_rewrite_generation``, ``kg_rewrite_import``,
+``kg_rewrite_zeroize``), an ECC output point that fails its check (``ecc_fault``, by a forced
+compare flag), the overflow FIFO at a full quota (``overflow_quota``), the import of a composite prime (``composite_import``), a partition reset
 while both halves of a signature run and a record write is on the bus (``reset_crt_in_flight``),
 and signatures on every partition of the default and one-core builds (``crt_all``).
 

@@ -20,9 +20,9 @@ $(KEYGEN_BUILD)/keygen.f: FORCE
 	@{ echo +incdir+dv/keygen; cat dv/keygen/keygen_base.f $(KEYGEN_DIVSTEP) dv/keygen/keygen_rtl.f; \
 	  echo dv/keygen/kg_monitor.sv; echo dv/keygen/tb_keygen.sv; } | awk '!seen[$$0]++' > $@
 
-$(KEYGEN_ECC).so: dv/keygen/kg_ecc.c
+$(KEYGEN_ECC).so: dv/keygen/kg_ecc.c dv/keygen/kg_bignum.c
 	@mkdir -p $(@D)
-	$(KEYGEN_CC) $(KEYGEN_CFLAGS) -shared $< -lcrypto -o $@
+	$(KEYGEN_CC) $(KEYGEN_CFLAGS) -shared $^ -lcrypto -o $@
 
 $(KEYGEN_BUILD)/cases/rsa_e3.hex: dv/keygen/keygen_cases.py
 	@mkdir -p $(@D)
@@ -41,6 +41,20 @@ $(KEYGEN_BUILD)/cases/keys.txt: $(KEYGEN_ECC).so $(KEYGEN_BUILD)/cases/rsa_e3.he
 
 test-keygen: $(KEYGEN_BUILD)/cases/keys.txt
 	$(KEYGEN_PYTHON) dv/keygen/keygen_cases.py check $< --expect-dir $(KEYGEN_BUILD)/cases
+
+# Partition resets in the executor's steps, a run of its own because it writes no keys and stops
+# on the first assertion that fails.
+.PHONY: test-keygen-resets
+TESTS += test-keygen-resets
+KEYGEN_KNOWN_FAILING :=
+
+test-keygen-resets: $(KEYGEN_ECC).so $(KEYGEN_BUILD)/keygen.f
+	@mkdir -p $(KEYGEN_BUILD)/resets
+	$(call sim_run,$(KEYGEN_BUILD)/keygen.f,tb_keygen,$(KEYGEN_SEED),$(SIM_DPI_LIB) $(KEYGEN_ECC) \
+	  +cases=$(KEYGEN_BUILD)/resets +test=reset_in_steps) > $(KEYGEN_BUILD)/resets/sim.log 2>&1 \
+	  || { tail -40 $(KEYGEN_BUILD)/resets/sim.log; exit 1; }
+	grep -a "^tb_keygen\|^keygen:" $(KEYGEN_BUILD)/resets/sim.log
+	grep -aq "^keygen: [0-9]* passed, 0 failed" $(KEYGEN_BUILD)/resets/sim.log
 
 # The unit alone against the engine's ports, for a tree without the engine. With the engine it is
 # in LINT_UNITS.

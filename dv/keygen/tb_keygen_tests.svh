@@ -258,6 +258,67 @@ task automatic test_bad_exponent();
   finish_test("bad_exponent", errors_at_start);
 endtask
 
+// The health latch sets after partition 0's first Miller-Rabin round was dispatched and before
+// its core starts, so the round itself ends with ENTROPY.
+task automatic test_entropy_at_start();
+  int errors_at_start;
+  int unsigned waited;
+  completion_t record;
+  errors_at_start = errors;
+  installs[0] = 0;
+  request(0, OP_RSA_KEYGEN, 512, CURVE_NONE, 0, 32'd65537);
+  waited = 0;
+  while (!(sub_valid && sub_ready && sub.job.part == part_id_t'(0)
+           && sub.job.opcode == OP_KG_MR_ROUND) && waited < 400_000) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (waited == 400_000) fail("entropy_at_start: no round dispatched");
+  entropy_latch = 1'b1;
+  wait_completion(0, record, 400_000);
+  check_done("entropy_at_start", 0, record, ST_ENTROPY);
+  wait_free(0);
+  check_zero(0, 0, 14);
+  entropy_latch = 1'b0;
+  if (installs[0] != 0) fail("entropy_at_start: record installed");
+  finish_test("entropy_at_start", errors_at_start);
+endtask
+
+// One word of partition 0's record keeps a nonzero value through every write. A generation that
+// fails at its first draw must then end with FAULT and raise the ZEROIZE alarm of the partition.
+task automatic test_zeroize_fault();
+  int errors_at_start;
+  logic alarm_seen;
+  completion_t record;
+  errors_at_start = errors;
+  installs[0] = 0;
+  store_write(3, 2, 64'h5A5A_0000_0000_A5A5);
+  stuck_address = 3 * SLOT_WORDS + 2;
+  entropy_latch = 1'b1;
+  request(0, OP_RSA_KEYGEN, 512, CURVE_NONE, 0, 32'd65537);
+  alarm_seen = 1'b0;
+  fork
+    begin
+      wait_completion(0, record, 400_000);
+      wait_free(0);
+    end
+    begin
+      forever begin
+        @(posedge clk);
+        if (alarm[ALARM_ZEROIZE][0]) alarm_seen = 1'b1;
+      end
+    end
+  join_any
+  disable fork;
+  check_done("zeroize_fault", 0, record, ST_FAULT);
+  if (!alarm_seen) fail("zeroize_fault: no ZEROIZE alarm for partition 0");
+  if (installs[0] != 0) fail("zeroize_fault: record installed");
+  entropy_latch = 1'b0;
+  stuck_address = -1;
+  store_write(3, 2, '0);
+  finish_test("zeroize_fault", errors_at_start);
+endtask
+
 // Divstep operations of one kind and size all took the same cycles (checked as they ran); the
 // 32-bit inversion must have run on at least 50 inputs.
 task automatic check_divstep();
@@ -268,4 +329,73 @@ task automatic check_divstep();
   if (!divstep_count.exists("DIV_INVERSE/32") || divstep_count["DIV_INVERSE/32"] < 50) begin
     fail("fewer than 50 inputs for the 32-bit inversion");
   end
+endtask
+
+// RESETS IN EXECUTOR STEPS
+// Partition 5 is reset in every executor step that can stop early, at a divstep response, in
+// a result write, while the final sub-job runs and while a draw waits for entropy. Each time the
+// record must be zeroized and nothing completed or installed.
+function automatic logic step_reached(string target, int part);
+  if (target == "final") begin
+    return u_dut.context_q[part].step == STEP_FINAL && u_dut.context_q[part].out;
+  end
+  if (target == "waiting") begin
+    return u_dut.context_q[part].active && u_dut.context_q[part].step == STEP_DRAW
+        && !u_dut.context_q[part].out && !(u_dut.exec_busy && int'(u_dut.exec_part_q) == part);
+  end
+  if (!u_dut.exec_busy || int'(u_dut.exec_part_q) != part) return 1'b0;
+  if (target == "DV_WAIT") return u_dut.u_exec.u_div.state_q.name() == target;
+  if (target == "DV_RESULT_WRITE") begin
+    return u_dut.u_exec.u_div.state_q.name() == target && u_dut.u_exec.ticket_q.step == STEP_QINV;
+  end
+  return u_dut.u_exec.state_q.name() == target;
+endfunction
+
+task automatic test_reset_in_steps();
+  string targets[] = '{
+      "EX_CLEAR",
+      "EX_DRAW_TAKE",
+      "EX_SIEVE_READ",
+      "EX_SIEVE_REF",
+      "DV_WAIT",
+      "DV_RESULT_WRITE",
+      "EX_SWAP_READ_A",
+      "EX_HEADER",
+      "final",
+      "waiting"
+  };
+  int errors_at_start;
+  errors_at_start = errors;
+  assign_slots(300, 14, 5);
+  foreach (targets[index]) begin
+    int unsigned waited;
+    installs[5] = 0;
+    entropy_gap = (targets[index] == "waiting") ? 5000 : 0;
+    request(5, OP_RSA_KEYGEN, 512, CURVE_NONE, 300, 32'd65537);
+    waited = 0;
+    while (!step_reached(targets[index], 5) && waited < 1_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!step_reached(targets[index], 5)) begin
+      fail($sformatf("reset_in_steps: %s never reached", targets[index]));
+    end
+    reset_seen[5] = 1'b1;
+    part_reset[5] <= 1'b1;
+    repeat (4) @(posedge clk);
+    part_reset[5] <= 1'b0;
+    wait_free(5);
+    entropy_gap = 0;
+    if (!part_idle[5]) fail($sformatf("reset_in_steps: partition 5 busy after %s", targets[index]));
+    check_zero(5, 300, 14);
+    for (int position = completions.size() - 1; position >= 0; position--) begin
+      if (completions[position].part == part_id_t'(5)) begin
+        fail($sformatf("reset_in_steps: completion after a reset in %s", targets[index]));
+        completions.delete(position);
+      end
+    end
+    if (installs[5] != 0) fail($sformatf("reset_in_steps: install after %s", targets[index]));
+    reset_seen[5] = 1'b0;
+  end
+  finish_test("reset_in_steps", errors_at_start);
 endtask

@@ -490,6 +490,9 @@ static int64_t key_out(int words) { return 5 * (words / 2) + 11; }
 static int64_t out(int words) { return words + 4; }
 static int64_t constant(int m) { return 6 * m; }
 
+/* zeros written after a record field of words 32-bit words, up to the end of its last slot */
+static int field_pad(int words) { return (words + 15) / 16 * 16 - words; }
+
 #define QINIT_CYCLES 12
 
 static int ones_below_top(const uint32_t *value) {
@@ -510,14 +513,6 @@ static int64_t invert(int m, int bits, int ones) {
   return lin(m) + 2 + (int64_t)(bits - 1) * (product(m) + 6) + (int64_t)ones * product(m) +
          (int64_t)(bits - 1 - ones) * lin(m);
 }
-
-/* early ends at the default build (scrub of 1,025 cycles included), P-256, P-384, P-521 */
-static const int64_t early_end[3][8] = {
-    {1646, 1660, 1674, 1688, 2164, 1987, 1556, 1631},
-    {1896, 1914, 1932, 1950, 2612, 2371, 1768, 1875},
-    {2244, 2268, 2292, 2316, 3285, 2954, 2065, 2214},
-};
-#define DEFAULT_SCRUB 1025
 
 /* program cycles of a P-curve job that runs to its end */
 static int64_t p_curve_program(const ecc_job_t *job, const srg_curve_t *curve) {
@@ -541,8 +536,9 @@ static int64_t p_curve_program(const ecc_job_t *job, const srg_curve_t *curve) {
       return 18 * product(m) + 3 * key_in(c) + out(c) + 19 + 5 * lin(c) + 25 * lin(m) +
              7 * constant(m) + 4 * modular(m) + common;
     case OP_ECC_IMPORT:
-      return 18 * product(m) + key_in(c) + key_out(16) + 3 * key_out(c) + 23 + 9 * lin(c) +
-             26 * lin(m) + 2 * lin(1) + lin(16) + 10 * constant(m) + 4 * modular(m) + common;
+      return 18 * product(m) + key_in(c) + key_out(16) + 3 * key_out(c) + 24 + 9 * lin(c) +
+             26 * lin(m) + 2 * lin(1) + lin(16) + 10 * constant(m) + 4 * modular(m) +
+             key_out(field_pad(c)) + (field_pad(2 * c) ? key_out(field_pad(2 * c)) : 0) + common;
     default:
       return 47 * product(m) + 2 * (QINIT_CYCLES + 1) + 5 * key_in(c) + 31 + 17 * lin(c) +
              75 * lin(m) + 13 * constant(m) + 35 * modular(m) + mask +
@@ -552,7 +548,7 @@ static int64_t p_curve_program(const ecc_job_t *job, const srg_curve_t *curve) {
   }
 }
 
-/* program cycles of the point compares and the verify whose sum is at infinity */
+/* program cycles of the early ends, from the curve setup */
 static int64_t p_curve_early_program(const ecc_job_t *job, const srg_curve_t *curve) {
   int m = curve->limbs;
   int c = 2 * curve->words;
@@ -560,7 +556,20 @@ static int64_t p_curve_early_program(const ecc_job_t *job, const srg_curve_t *cu
   int64_t mask = curve->id == SRG_CURVE_P521 ? 4 * lin(1) + 2 * lmul(1) : 0;
   int64_t setup = 2 * (QINIT_CYCLES + 1) + 2 * product(m) + 5 * constant(m) + 6 * lin(c) +
                   4 * lin(m) + 2;
+  int64_t curve_check = 7 * lin(m) + 6 * product(m) + 2 * modular(m);
   switch (job->end) {
+    case END_R_ZERO:
+    case END_R_HIGH:
+    case END_S_ZERO:
+    case END_S_HIGH: {
+      int k = job->end - END_R_ZERO + 1;
+      return setup + 2 * key_in(c) + (k + 1) * lin(c) + constant(m) + k + 2;
+    }
+    case END_KEY_POINT:
+      return setup + 4 * key_in(c) + 7 * lin(c) + curve_check + constant(m) + 11;
+    case END_PEER_POINT: return setup + 2 * key_in(c) + 2 * lin(c) + curve_check + 7;
+    case END_D_ZERO: return setup + key_in(c) + lin(c) + 4;
+    case END_D_HIGH: return setup + key_in(c) + 3 * lin(c) + constant(m) + 5;
     case END_PEER_X_HIGH: return setup + 2 * key_in(c) + lin(c) + lin(m) + 6;
     case END_PEER_Y_HIGH: return setup + 2 * key_in(c) + 2 * lin(c) + lin(m) + 7;
     case END_KEY_X_HIGH: return setup + 4 * key_in(c) + 6 * lin(c) + lin(m) + constant(m) + 10;
@@ -583,7 +592,7 @@ static int64_t x25519_program(const ecc_job_t *job) {
                  3 * constant(m) + ladder;
   if (job->opcode == OP_ECC_IMPORT)
     return base + 14 + lin(8) + 25 * lin(1) + 5 * lmul(1) + lin(16) + key_out(16) +
-           2 * key_out(8);
+           4 * key_out(8);
   return base + key_in(8) + out(8) + 11 + 11 * lin(1) + 3 * lmul(1) -
          (job->end == END_ALL_ZERO ? out(8) : 0);
 }
@@ -594,10 +603,25 @@ static int64_t ecc_cost(const ecc_job_t *job) {
   const srg_curve_t *curve = srg_ecc_curve(job->curve);
   if (!curve) return -1;
   if (curve->id == SRG_CURVE_X25519) return x25519_program(job) + 2 + tlm_scrub_cycles();
-  if (job->end >= END_KEY_X_HIGH) return p_curve_early_program(job, curve) + 2 + tlm_scrub_cycles();
+  if (job->end == END_FAULT) {
+    int64_t full = p_curve_program(job, curve) + 2 + tlm_scrub_cycles();
+    if (job->opcode == OP_ECDSA_SIGN) return full;
+    return full - out(2 * curve->words) - lin(2 * curve->words) - lin(curve->limbs);
+  }
   if (job->end != END_FULL && job->end != END_ALL_ZERO)
-    return early_end[curve->id - 1][job->end - END_R_ZERO] - DEFAULT_SCRUB + tlm_scrub_cycles();
+    return p_curve_early_program(job, curve) + 2 + tlm_scrub_cycles();
   return p_curve_program(job, curve) + 2 + tlm_scrub_cycles();
+}
+
+int tlm_ecc_fault(int part, uint32_t tag) {
+  ecc_job_t *job = find(part, tag);
+  if (!job || !job->on_core || job->status != TLM_OK || srg_ecc_curve(job->curve) == NULL ||
+      job->curve == SRG_CURVE_X25519 || (job->opcode != OP_ECDH && job->opcode != OP_ECDSA_SIGN))
+    return 1;
+  job->status = TLM_FAULT;
+  job->check = CHECK_NONE;
+  job->end = END_FAULT;
+  return 0;
 }
 
 /* the cost table's figure of a job run to its end, for the self-test */

@@ -19,7 +19,8 @@ PYTHON       ?= python3
 
 TOP_TESTS_SMALL := smoke modexp public crt malformed unsupported cq_fail global_reset \
   part_reset part_reset_crt entropy random cq_full key_isolation composite_import reset_access \
-  overflow_quota charges reset_crt_in_flight
+  overflow_quota charges reset_crt_in_flight reset_idle part_reset_idle part_reset_read \
+  part_reset_write
 TOP_TESTS_DEFAULT := smoke modexp crt crt_all
 TOP_TESTS_FULL := public crt malformed cq_fail part_reset part_reset_crt random charges \
   reset_crt_in_flight
@@ -28,7 +29,13 @@ TOP_TESTS_FULL := public crt malformed cq_fail part_reset part_reset_crt random 
 # 2,048 bits, the default four, eight, eight and 4,096. CI takes the minimum and one-core builds.
 TOP_BUILDS       := min layout two_pe half_bits
 TOP_TESTS_BUILDS := min-smoke min-crt_all layout-crt_all
-TOP_TESTS_SWEEP  := smoke modexp random crt_all part_reset key_isolation composite_import
+TOP_TESTS_SWEEP  := smoke modexp public crt random crt_all part_reset key_isolation \
+  composite_import reset_idle part_reset_idle part_reset_read part_reset_write ecc_sign_p256 \
+  ecc_verify_p256 ecc_x25519 kg_p256
+
+# On the one-core build the global reset test also predicts a signature from the entropy words
+# taken after the reset.
+test-top: test-top-one-reset_idle
 
 # Tests that find faults of the design are listed here and in the known issues.
 TOP_KNOWN_FAILING :=
@@ -36,10 +43,6 @@ TOP_KNOWN_FAILING :=
 # The testbench runs with the charge counters and the import that computes N.
 TOP_SIM_ARGS    ?= $(TOP_MERGED_ARGS)
 TOP_MERGED_ARGS := +import_computes_n +charge_counters
-
-TOP_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --build-jobs 2 -CFLAGS -std=c++17 \
-  --coverage-line --coverage-user
 
 $(TOP_TLM_LIB).so: $(TOP_C_FILES) $(TOP_C_HEADERS)
 	@mkdir -p $(@D)
@@ -75,7 +78,7 @@ test-top-default-%: $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_
 	@$(call top_sim,$*,default,+define+TB_DEFAULT_CFG)
 
 define top_build_rule
-test-top-$(1)-%: $$(TOP_TLM_LIB).so $$(TOP_FIXTURES) $$(TOP_SOURCES) FORCE
+test-top-$(1)-%: $$(TOP_TLM_LIB).so $$(TOP_FIXTURES) $$(TOP_ECC_FIXTURES) $$(TOP_SOURCES) FORCE
 	@$$(call top_sim,$$*,$(1),+define+TB_BUILD_CFG=$$(BUILD_NAME_$(1)))
 endef
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rule,$(build))))
@@ -117,20 +120,10 @@ perf-fair: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 perf-flood: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 	@$(call top_perf,flood,flood)
 
-# Verilator runs the same tests for coverage, from random register values.
-$(TOP_BUILD)/verilator/Vtb: $(TOP_SOURCES) $(TOP_FIXTURES) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -f $(TOP_FILES) --top-module tb_top \
-	  $(abspath $(TOP_C_FILES)) -CFLAGS -I$(abspath dv/tlm) -LDFLAGS $(TOP_LDLIBS) \
-	  --Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-
-test-top-verilator: $(TOP_BUILD)/verilator/Vtb
-	@$(foreach test,$(TOP_TESTS_SMALL),$(TOP_BUILD)/verilator/Vtb +verilator+seed+$(TOP_SEED) \
-	  +verilator+rand+reset+2 +test=$(test) +fixtures=$(TOP_FIXTURES) \
-	  +verilator+coverage+file+$(TOP_BUILD)/coverage_$(test).dat \
-	  > $(TOP_BUILD)/verilator_$(test).log 2>&1 \
-	  || { tail -30 $(TOP_BUILD)/verilator_$(test).log; exit 1; }; \
-	  grep -h "^$(test): [0-9]* passed, 0 failed" $(TOP_BUILD)/verilator_$(test).log &&) true
+# Verilator runs the top-level coverage set from random register values (dv/coverage/rules.mk).
+test-top-verilator: $(COV_BUILD)/top.done
+	@! test -f $(COV_BUILD)/top.failed || { echo "top: Verilator runs failed:"; \
+	  cat $(COV_BUILD)/top.failed; exit 1; }
 
 # ECC TESTS
 # The one-core build lets a test control the entropy words a job takes.
@@ -142,6 +135,8 @@ TOP_TESTS_ECC_LONG := ecc_sign_p384 ecc_sign_p521 ecc_verify_p384 ecc_verify_p52
 TOP_TESTS_ECC_LONG_ONE := ecc_nonce_p384 ecc_nonce_p521
 TOP_TESTS_ECC_CI := ecc_sign_p256 ecc_verify_p256 ecc_ecdh_p256 ecc_x25519 ecc_import ecc_entropy \
   ecc_mixed ecc_part_reset
+TOP_TESTS_ECC_SMALL += ecc_fault
+TOP_TESTS_ECC_CI += ecc_fault
 
 $(TOP_ECC_FIXTURES): dv/top/ecc_fixtures.py
 	@mkdir -p $(@D)
@@ -219,12 +214,9 @@ test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LONG))
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_STREAM))
 
 # Records rewritten under a queued signature, and the light-load bound while a generation and
-# its partition's signatures hold every core. The generation and import rewrites find a fault
-# of the design (the record is not marked as being written) and are listed in the known issues.
-TOP_TESTS_KG_REWRITE := kg_rewrite_zeroize kg_light_load
-TOP_TESTS_KG_REWRITE_FAULTS := kg_rewrite_generation kg_rewrite_import
+# its partition's signatures hold every core.
+TOP_TESTS_KG_REWRITE := kg_rewrite_generation kg_rewrite_import kg_rewrite_zeroize kg_light_load
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE))
-TOP_KNOWN_FAILING += $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE_FAULTS))
 
 # On the default build the busy partition generates an RSA-2048 key and is reset once the other
 # partition's P-256 key is made. With one key its signatures hold at most two cores.

@@ -173,13 +173,19 @@ cycles (`make test-divstep`).
 - `make formal` fails, because the key store's zeroization proof is undecided. The queue
   manager's proofs are bounded (depth 24, and 10 for windows) and do not reach a record on the
   ring. The scheduler's bounded check of depth 20 after the sub-job changes did not finish.
-- `make coverage` fails: the `regs` and `guard` testbenches fail under Verilator from random
-  register values, the top level is not measured (its Verilator build does not finish in
-  reasonable time), and the cover point `quota_reached` is not hit. The units measured give 94.2%
-  of lines and 96.5% of branches.
+- `make coverage` fails on branches: it measures 90.5% of lines and 88.0% of branches against
+  90% (`doc/test_plan.rst`). The key generator (25.9% of lines, 27.9% of branches) is not run
+  under Verilator, because there a top-level key generation takes hours and the key generator's
+  testbench divides 8,192-bit numbers, which Verilator refuses. The core's RAM selection
+  functions leave it at 81.9% of lines. The top level is measured on the two-core build with
+  its RSA and host tests only, and the whole target takes longer than the half hour of CI.
 - The performance runs use the simulator, because Verilator's build of the default configuration
-  takes longer than the runs. The 1,024-bit `public` and `crt` tests exceed the testbench's stall
-  limit at two PEs, so the sweep leaves them out.
+  takes longer than the runs.
+- On every build with eight partitions (the default, `half_bits` and `two_pe`) the staging
+  assertion `a_room` of the queue manager fails for hundreds of cycles while partition 0 has 16
+  P-256 verify jobs queued with a quota of 8 (`test-top-default-ecc_verify_p256` and the same test
+  of the two other builds in `make test-top-sweep`). Every record and result of the test is still
+  correct.
 - `srg_qmgr_writer.sv`, `srg_sched.sv` and `srg_keygen_exec.sv` have more than 600 lines of logic
   and are not yet split.
 - After a zeroization, a later zeroization refused for its range leaves a stale flag for one
