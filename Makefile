@@ -268,6 +268,18 @@ pnr-reset-check: $(GATE_NETLIST)
 synth-mmul:
 	$(call synth_unit,srg_mmul,rtl/core/mmul.f,syn/srg_mmul.sdc,$(BUILD)/synth/mmul)
 
+# The scheduler's job queue is over the flop limit, so the scheduler is synthesized on its macros
+# like the full build. The summary lists the worst endpoints of its parts.
+SCHED_SYNTH_UNITS := u_queue u_sub u_deficit u_ready u_pick u_done u_crt
+
+.PHONY: synth-sched
+synth-sched: $(BUILD)/lists/sched.elab.f
+	$(call synth_top,srg_sched,$<,syn/srg_sched.sdc,$(BUILD)/synth/sched,$(call \
+	  cfg_literal,default),$(SRAM_MACROS),$(SCHED_SYNTH_UNITS))
+
+$(BUILD)/lists/sched.elab.f: FORCE
+	$(call write_list,rtl/common.f rtl/shared.f,$@,$(SRAM_MODELS))
+
 .PHONY: synth-divstep
 synth-divstep:
 	$(call synth_unit,srg_keygen_divstep,rtl/keygen/divstep.f,syn/srg_keygen_divstep.sdc,$(BUILD)/synth/divstep)
@@ -279,16 +291,6 @@ synth-eccseq:
 .PHONY: synth-keygen
 synth-keygen: $(BUILD)/lists/keygen/keygen.f
 	$(call synth_unit,srg_keygen,$<,syn/srg_keygen.sdc,$(BUILD)/synth/keygen)
-
-# The scheduler's job queue is too large for registers, so the scheduler is synthesized with its
-# SRAM macros like the whole build.
-.PHONY: synth-sched
-synth-sched: $(BUILD)/lists/sched.elab.f
-	$(call synth_top,srg_sched,$<,syn/srg_sched.sdc,$(BUILD)/synth/sched,$(call \
-	  cfg_literal,default),$(SRAM_MACROS),u_queue u_sub u_deficit u_ready u_pick u_done u_crt)
-
-$(BUILD)/lists/sched.elab.f: FORCE
-	$(call write_list,rtl/common.f rtl/sram_models.f rtl/shared.f,$@,$(SRAM_MODELS))
 
 # FORMAL PROOFS
 # Each unit lists its tasks in FORMAL_TASKS_<unit>, and each task is one SymbiYosys run in its own
