@@ -173,8 +173,9 @@ Trial division
   every request and a precomputed constant would need a division of its own.
 - A candidate is composite when any small-prime residue is zero, and y = (candidate - 1) mod e comes
   from the e residue.
-- For q, the top two words of p are read first. The 129-bit difference of the top words of p and q
-  gives both the distance check and the order of p and q.
+- For q, the top two words of p are read first. The 129-bit differences of the top words of p and
+  q, taken both ways at once, give the distance check and the order of p and q. Both results are
+  registered, which is safe because every word keeps the sieve busy for 32 cycles.
 
 d and e
 -------
@@ -285,12 +286,12 @@ Synthesis
 ---------
 
 Synthesis of ``srg_keygen`` with its divstep engine at the slow corner (``make synth-keygen``)
-meets 96 MHz with 0.13 ns to spare by its layout estimate, in 140,914 cells, of which 21,092 are
-registers. The latest path lies in the divstep engine. The key generator's own latest paths run
-from the sieve's e lane through y to the key-store request (0.24 ns to spare) and from
-``entropy_valid_i`` through the executor's pick and the draw's start word to the word index
-(0.26 ns). The constraints (``syn/srg_keygen.sdc``) take 3 ns for every input and output, since
-they all come from or go to registers of the neighbouring units.
+meets 96 MHz with 0.24 ns to spare by its layout estimate, in 141,004 cells, of which 21,091 are
+registers. The latest path runs from the sieve's top words to its registered distance check. The
+next ones run from ``entropy_fail_i`` through the executor's pick to the word index (0.26 ns), and
+through the divstep engine's multipliers (0.27 ns). The sieve's y reaches the key-store request
+with 0.49 ns to spare. The constraints (``syn/srg_keygen.sdc``) take 3 ns for every input and
+output, since they all come from or go to registers of the neighbouring units.
 
 Verification
 ------------
