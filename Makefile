@@ -268,6 +268,18 @@ pnr-reset-check: $(GATE_NETLIST)
 synth-mmul:
 	$(call synth_unit,srg_mmul,rtl/core/mmul.f,syn/srg_mmul.sdc,$(BUILD)/synth/mmul)
 
+# The scheduler's job queue is over the flop limit, so the scheduler is synthesized on its macros
+# like the full build. The summary lists the worst endpoints of its parts.
+SCHED_SYNTH_UNITS := u_queue u_sub u_deficit u_ready u_pick u_done u_crt
+
+.PHONY: synth-sched
+synth-sched: $(BUILD)/lists/sched.elab.f
+	$(call synth_top,srg_sched,$<,syn/srg_sched.sdc,$(BUILD)/synth/sched,$(call \
+	  cfg_literal,default),$(SRAM_MACROS),$(SCHED_SYNTH_UNITS))
+
+$(BUILD)/lists/sched.elab.f: FORCE
+	$(call write_list,rtl/common.f rtl/shared.f,$@,$(SRAM_MODELS))
+
 .PHONY: synth-divstep
 synth-divstep:
 	$(call synth_unit,srg_keygen_divstep,rtl/keygen/divstep.f,syn/srg_keygen_divstep.sdc,$(BUILD)/synth/divstep)
