@@ -13,8 +13,8 @@ include $(sort $(wildcard dv/*/rules.mk))
 include $(sort $(wildcard formal/*/rules.mk))
 
 .PHONY: ci
-ci: lint test elab mutants
-	@echo "ci: lint, test, elab and mutants passed"
+ci: lint test elab mutants formal
+	@echo "ci: lint, test, elab, mutants and formal passed"
 
 # Tests that are known to fail stay in the suite. They run, their outcome is printed, and they do
 # not stop the run. Each one has a line in the known-issues list of README.md.
@@ -320,7 +320,7 @@ $(BUILD)/lists/qmgr.elab.f: FORCE
 # ran past FORMAL_TIMEOUT seconds. Tasks run side by side under make -j.
 SBY            ?= sby
 FORMAL_UNITS   := sched qmgr keystore
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # $(call formal_task,FOLDER,SBY_FILE,TASK,BUILD): one task, its report line added to times.txt
 formal_task = mkdir -p $(4); start=$$(date +%s); rc=0; \

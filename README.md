@@ -73,9 +73,9 @@ the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
-`make ci` runs lint, the test suite, elaboration by synthesis and the mutants, as CI does
-(`.ci/run` installs the packages it needs first: make, a C compiler, OpenSSL's headers and Python's
-cryptography). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
+`make ci` runs lint, the test suite, elaboration by synthesis, the mutants and the formal proofs,
+as CI does (`.ci/run` installs the packages it needs first: make, a C compiler, OpenSSL's headers
+and Python's cryptography). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
 test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make
 test-top-keygen-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
