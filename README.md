@@ -99,8 +99,9 @@ Every figure below names the make target that measured it.
 | The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal to the cost table | `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys and messages per operation on every curve | `make test-core-ecc-full` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.14 ns slack (synthesis estimate of the layout), 1,146k cells, 124k registers, 21.8 mm² | `make synth` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.10 ns slack (synthesis estimate of the layout), 1,188k cells, 126k registers, 22.2 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
+| Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.03 ns slack (synthesis estimate) on paths from its configuration ports, 49,795 cells | `make synth-sched` |
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.45 ns slack (synthesis estimate), 89k cells | `make synth-keystore` |
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.13 ns slack (synthesis estimate), 97k cells | `make synth-qmgr` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions | `make formal-sched` |
@@ -129,7 +130,14 @@ cycles (`make test-divstep`).
 
 ## Known issues
 
-- `make synth` does not yet meet 96 MHz on the default build. SYNTH_LINE
+- The default build meets 96 MHz by the synthesis estimate with only 0.10 ns to spare (`make
+  synth`), on the path from the validator's partition register to its status. The estimate
+  moves by about 0.1 ns from one change of the RTL to the next. The scheduler alone has 0.03 ns
+  on paths from its configuration ports (`make synth-sched`), which come straight from
+  registers of the register file in the full build. The key store's inputs from the result
+  writer arrive later in the cycle than its unit constraints assume, so they are timed only in
+  the full build. The top-level constraints time paths from `rst_ni` with a 3 ns input delay,
+  where the unit constraints leave reset out.
 - The layout build (`make pnr`) was last laid out on the design before the key generator's fixes,
   the split scheduler and the key-record claims. It routed every net with no router DRC, but
   missed setup at the slow corner by 0.271 ns on a path from `apb_paddr_i` through the key-owner
