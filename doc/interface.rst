@@ -385,8 +385,8 @@ Status codes
      - ``KEY_SLOT``
      - yes
      - key slot beyond the store, a slot of the record not owned by the partition, no valid record
-       of the right type, or the record is being zeroized or reassigned (`Record state and
-       users`_)
+       of the right type, the record is being zeroized or reassigned, or an import or generation
+       would write a slot of another record (`Record state and users`_)
    * - 0x06
      - ``WINDOW``
      - yes
@@ -488,9 +488,10 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
   and the completion ring has room for a record for every job in flight plus this one (records in
   the ring + jobs in flight + 2 <= ring size). A completion therefore never waits for ring space.
 - A validated job whose operands do not fit in the free part of its partition's staging region
-  waits until older jobs of the partition release theirs. Staging is freed in placement order, so
-  a job that keeps its staged words for long (the e word of an ``RSA_KEYGEN``) holds back the
-  staging of the partition's later jobs, never another partition's.
+  waits until older jobs of the partition release theirs. Staging is freed in placement order.
+  A job's staged words are freed when its result reaches the queue manager, or when it ends
+  without a core. An ``RSA_KEYGEN`` copies e into its context when the context takes the request
+  and frees its staged word in the same step, so a generation holds no staging while it runs.
 - The descriptor read of a partition whose ring has just become non-empty is issued two cycles after
   the ``SQ_TAIL`` write when no other partition is waiting, and each partition ahead of it in round
   robin adds at most two cycles plus any ``ARREADY`` stall.
@@ -575,6 +576,18 @@ and no validator, and a generation's context checks the count again before its c
 zeroization engine waits for the count to reach zero and for any writer of the record to end. Users counted before the
 claim therefore run to completion on the old key, and no user is counted after it.
 
+Records never overlap. The slots of a record run from its header through its length, and a
+writer is granted only when none of the slots it will write belongs to another record that is
+valid, being written or being zeroized. The record at the writer's own header, whatever its old
+length, is not another record. A writer whose range meets another record completes with
+``KEY_SLOT`` at validation, pauses the ring like any ``KEY_SLOT``, uses no core, writes nothing and
+raises no alarm. The test is made in the cycle of the claim, on the same state as the grant, so a
+writer and a job on a neighbouring record can never both be granted over one slot. Because no two
+records overlap, a writer never writes a slot that a counted user reads, and a ``KEY_ZEROIZE``
+(which covers exactly its own record) or an owner change (which covers the one record that holds
+its slot) never clears words of a second record. A host that wants to place a record over slots of
+an old one zeroizes the old record first.
+
 A record becomes valid only after its last write: an import when its completion with ``OK`` is
 written, a generation when its context has installed the record and both the context and the
 request have ended. Any writer that does not install the record leaves no valid record, a writer
@@ -594,6 +607,8 @@ A job naming a record completes, with no alarm, as follows. The checks run in th
      - ``KEY_SLOT``
    * - held by an import or a generation
      - ``KEY_STATE``
+   * - a writer whose range meets another record that is valid, being written or being zeroized
+     - ``KEY_SLOT``
    * - empty, or not of the job's type (users and ``KEY_ZEROIZE``)
      - ``KEY_SLOT``
    * - an RSA record of another size (``RSA_CRT_SIGN``)
@@ -707,6 +722,14 @@ Zeroization
 users`_). The zeroization starts when every job that was already using the record has completed
 and no writer holds it, writes zero to every word of every slot, and reads every word back. A
 nonzero read raises the alarm (cause ``ZEROIZE``) and completes the job with ``FAULT``.
+
+A zeroization that waits for its record's users holds nothing that another request needs. Every
+validated ``KEY_ZEROIZE`` and the pending owner change wait beside each other, and the validator
+goes on with other descriptors meanwhile. The one zeroization engine takes a waiting request only
+once its record is free, and serves the free ones in round-robin order of their partitions, with
+the owner change first. A request that is free therefore waits at most for the record the engine
+is on when it becomes free, and the order in which zeroizations of different records complete is
+free. A partition can have as many ``KEY_ZEROIZE`` jobs waiting as its quota allows.
 
 Key generation
 --------------
@@ -1032,6 +1055,16 @@ Requests that meet
      - the last written owner takes effect when zeroization has finished
    * - ``KEY_ZEROIZE`` of a record in use
      - new jobs on it fail with ``KEY_SLOT``; the zeroization waits for the running ones
+   * - ``KEY_ZEROIZE`` of a record in use, then a ``KEY_ZEROIZE`` of an idle record (of any
+       partition)
+     - the second zeroization runs and completes while the first still waits
+   * - an import or a generation whose range meets a record that is valid, being written or being
+       zeroized, with a header elsewhere (before or after that record's users were counted)
+     - ``KEY_SLOT`` for the writer, no alarm, nothing written; the other record and its users are
+       not disturbed
+   * - a writer validated first, then an import or a generation whose range meets the first
+       writer's record
+     - ``KEY_SLOT`` for the second writer; the first is not disturbed
    * - partition reset while a burst of the partition is in flight
      - the burst completes on the bus; read data is discarded; a write beat already presented
        keeps its strobes, as AXI requires, and the remaining beats go out with ``WSTRB`` zero; no
