@@ -487,6 +487,10 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
 - The block fetches a descriptor only when the partition has fewer jobs in flight than its quota
   and the completion ring has room for a record for every job in flight plus this one (records in
   the ring + jobs in flight + 2 <= ring size). A completion therefore never waits for ring space.
+- Each partition has a staging region of 192 words of 64 bits in every build, used as a ring. A
+  job's operands are placed back to back at the ring's tail, or at word 0 when they do not fit
+  before the end of the region, and the words skipped at the end then count as used until the job
+  is freed. A job that stages more than 192 words completes with ``BAD_SIZE``.
 - A validated job whose operands do not fit in the free part of its partition's staging region
   waits until older jobs of the partition release theirs. Staging is freed in placement order.
   A job's staged words are freed when its result reaches the queue manager, or when it ends
