@@ -148,6 +148,17 @@ def inverse_cases(out, bits, draw, random_count=3):
     out.add(f"gcd{bits}", GCD, bits, f, 0)
 
 
+# Every case draws its own full-length odd modulus and an operand prime to it, so every result
+# is an inverse that pow() gives.
+def equal_fresh_cases(out, bits, count, draw):
+    for _ in range(count):
+        f = odd_of(bits, draw)
+        g = draw.randrange(1, f)
+        while math.gcd(f, g) != 1:
+            g = draw.randrange(1, f)
+        out.add(f"equal{bits}", INVERSE, bits, f, g)
+
+
 # dp = (1 + (p - 1)(e - x)) / e with x = ((p - 1) mod e)^-1 mod e, as the key generator forms it
 def key_cases(out, prime_bits, e, draw, count=1):
     for _ in range(count):
@@ -167,12 +178,24 @@ def main():
     parser.add_argument("--max-bits", type=int, default=4096)
     parser.add_argument("--sizes", default="32,64,100,256,521,1024,2048")
     parser.add_argument("--equal", type=int, default=50, help="random inversions per size for equal cycles")
+    parser.add_argument("--equal-sizes", default="32,256", help="sizes of the equal-cycle inversions")
+    parser.add_argument("--equal-only", action="store_true",
+                        help="only the equal-cycle inversions, each with a modulus of its own")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     draw = random.Random(args.seed)
     out = Writer(args.max_bits)
     half = args.max_bits // 2
     sizes = [int(size) for size in args.sizes.split(",") if int(size) <= half]
+    equal_sizes = [int(size) for size in args.equal_sizes.split(",")]
+    if any(size < 1 or size > half for size in equal_sizes):
+        parser.error(f"equal-cycle sizes must lie in 1 to {half}")
+
+    if args.equal_only:
+        for bits in equal_sizes:
+            equal_fresh_cases(out, bits, args.equal, draw)
+        write_cases(out, args.out)
+        return
 
     # edge cases of the small inversion
     out.add("inv32", INVERSE, 32, 3, 1)
@@ -229,12 +252,16 @@ def main():
     out.add("badsize", EXACT, args.max_bits + 1, 3, 0, 1, 3)
 
     # equal cycles over random inputs of one size
-    for bits in (32, 256):
+    for bits in equal_sizes:
         f = odd_of(bits, draw)
         for _ in range(args.equal):
             out.add(f"equal{bits}", INVERSE, bits, f, draw.randrange(1, f))
 
-    with open(args.out, "w", encoding="ascii") as handle:
+    write_cases(out, args.out)
+
+
+def write_cases(out, path):
+    with open(path, "w", encoding="ascii") as handle:
         handle.write(f"{out.count}\n")
         handle.write("\n".join(out.lines) + "\n")
 

@@ -39,6 +39,32 @@ test-divstep-sim: $(DIVSTEP_CASES) $(DIVSTEP_HALF) $(DIVSTEP_SOURCES)
 	  || { grep -av '^\s*Time:' $(DIVSTEP_BUILD)/sim_half.log | tail -30; exit 1; }
 	@$(call divstep_check,$(DIVSTEP_BUILD)/sim_half.log)
 
+# EQUAL CYCLES AT THE SIZES OF QINV
+# 50 random inversions each at 1,024 and 2,048 bits, each with a modulus of its own. Every result
+# is checked against Python's pow() and every cycle count against the closed form. Not in CI.
+DIVSTEP_LONG       := $(DIVSTEP_BUILD)/cases_long.txt
+DIVSTEP_LONG_SIZES := 1024,2048
+DIVSTEP_LONG_COUNT := 50
+
+$(DIVSTEP_LONG): dv/divstep/divstep_cases.py
+	@mkdir -p $(@D)
+	python3 dv/divstep/divstep_cases.py --seed $(DIVSTEP_SEED) --equal $(DIVSTEP_LONG_COUNT) \
+	  --equal-sizes $(DIVSTEP_LONG_SIZES) --equal-only --out $@
+
+# Every case and the closing request made while busy must pass, and each size must report one
+# cycle count.
+.PHONY: test-divstep-long
+test-divstep-long: $(DIVSTEP_LONG) $(DIVSTEP_SOURCES)
+	$(call sim_run,$(DIVSTEP_FILES),$(DIVSTEP_TOP),$(DIVSTEP_SEED),+cases=$(DIVSTEP_LONG)) \
+	  > $(DIVSTEP_BUILD)/sim_long.log 2>&1 \
+	  || { grep -av '^\s*Time:' $(DIVSTEP_BUILD)/sim_long.log | tail -30; exit 1; }
+	@$(call divstep_check,$(DIVSTEP_BUILD)/sim_long.log)
+	@grep -aq "^divstep: $$(( $$(head -1 $(DIVSTEP_LONG)) + 1 )) passed, 0 failed" \
+	  $(DIVSTEP_BUILD)/sim_long.log || { echo "test-divstep-long: not every case passed" >&2; exit 1; }
+	@for bits in $$(echo $(DIVSTEP_LONG_SIZES) | tr , " "); do \
+	  grep -aq "^divstep cycles equal$$bits: [0-9]*$$" $(DIVSTEP_BUILD)/sim_long.log \
+	  || { echo "test-divstep-long: no cycle count at $$bits bits" >&2; exit 1; }; done
+
 $(DIVSTEP_BUILD)/verilator/Vtb: $(DIVSTEP_SOURCES)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(DIVSTEP_VERILATOR_FLAGS) -f $(DIVSTEP_FILES) --top-module $(DIVSTEP_TOP) \
