@@ -635,7 +635,9 @@ and ``math.gcd``, for cases drawn from a fixed seed when the test runs. It cover
 * every operation at 32 bits and at sizes up to the largest,
 * ``g`` of 0, 1 and ``f - 1``, ``f = 3``, ``f = 1``, and ``g`` with no inverse,
 * ``x`` and ``dp`` as the key generator forms them, with ``p`` prime and ``e`` of 3 and 65537,
-* equal cycles over 50 random inversions at 32 and at 256 bits,
+* equal cycles over 50 random inversions at 32 and at 256 bits, and over 50 more at each of
+  1,024 and 2,048 bits (the sizes of qinv for RSA-2048 and RSA-4096), each with a modulus of
+  its own, in ``make test-divstep-long`` (outside CI),
 * every RAM word and the operand registers reading zero after each scrub,
 * a release and a reset in the middle of an operation, and a request that waits while busy.
 

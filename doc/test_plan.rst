@@ -36,6 +36,7 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
    * - ``test-divstep``
      - the divstep engine: inverses, gcds and exact divisions up to the largest size against
        Python, equal cycles over 50 inputs a size, the scrub, release and reset in mid-operation
+       (``test-divstep-long`` adds 50 random inversions each at 1,024 and 2,048 bits)
    * - ``test-keygen``
      - the key generator with models of the scheduler, cores and key store: RSA-512, P-256 and
        X25519 generation, two partitions at once, partition reset and entropy failure in

@@ -77,8 +77,8 @@ the design review in `doc/design_review.rst`.
 as CI does (`.ci/run` installs the packages it needs first: make, a C compiler, OpenSSL's headers
 and Python's cryptography). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
-test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make
-test-top-keygen-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
+test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make test-top-keygen-long`,
+`make test-divstep-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
 perf-flood`, `make coverage`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
 `synth-keystore`, `synth-qmgr`, `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
 `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`.
@@ -98,6 +98,7 @@ Every figure below names the make target that measured it.
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
 | The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal to the cost table | `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys and messages per operation on every curve | `make test-core-ecc-full` |
+| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow` | `make test-divstep-long` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.10 ns slack (synthesis estimate of the layout), 1,188k cells, 126k registers, 22.2 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
@@ -178,8 +179,6 @@ cycles (`make test-divstep`).
 - The key generator's executor runs one step of one context at a time. The divsteps of a batch do
   not overlap the pass that applies them, and the divstep engine's working RAM (14,528 bits) is
   in flops. `DIV_EXACT` requires c < e.
-- Equal cycles over 50 random inputs are checked for the divstep engine at 32 and 256 bits only.
-  At the sizes of qinv for RSA-2048 and RSA-4096 (1,024 and 2,048 bits) there are 7 cases each.
 - The witness of a key-generation Miller-Rabin round comes from at most 16 entropy words and does
   not cover all of [2, w - 2] (`doc/core.rst`).
 - A Miller-Rabin round, public or private, gives result code 0 for a candidate whose w - 1 is
