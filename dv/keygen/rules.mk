@@ -61,3 +61,15 @@ test-keygen-resets: $(KEYGEN_ECC).so $(KEYGEN_BUILD)/keygen.f
 lint-keygen:
 	$(VERILATOR_LINT) -f dv/keygen/keygen_lint.f --top-module srg_keygen
 	$(SLANG_LINT) -f dv/keygen/keygen_lint.f --top srg_keygen
+
+# The request hand-over alone, with models of the staging port and the contexts: the e word, and
+# the release of the staged word in the cycle a context takes the request.
+.PHONY: test-keygen-fetch
+TESTS += test-keygen-fetch
+
+test-keygen-fetch: dv/keygen/keygen_fetch.f
+	@mkdir -p $(KEYGEN_BUILD)/fetch
+	$(call sim_run,dv/keygen/keygen_fetch.f,tb_keygen_fetch,$(KEYGEN_SEED),) \
+	  > $(KEYGEN_BUILD)/fetch/sim.log 2>&1 || { tail -40 $(KEYGEN_BUILD)/fetch/sim.log; exit 1; }
+	grep -a "^tb_keygen_fetch\|^keygen fetch:" $(KEYGEN_BUILD)/fetch/sim.log
+	grep -aq "^keygen fetch: [0-9]* passed, 0 failed" $(KEYGEN_BUILD)/fetch/sim.log

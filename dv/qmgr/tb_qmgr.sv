@@ -178,6 +178,7 @@ module tb_qmgr
       .stage_rsp_o         (stage_rsp),
       .stage_shared_req_i  (stage_req_t'(0)),
       .stage_shared_rsp_o  (),
+      .stage_release_i     (stage_release_t'(0)),
       .result_valid_i      (result_valid),
       .result_ready_o      (result_ready),
       .result_i            (result),

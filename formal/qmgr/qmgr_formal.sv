@@ -229,6 +229,7 @@ module qmgr_formal
       .stage_rsp_o         (stage_rsp),
       .stage_shared_req_i  ('0),
       .stage_shared_rsp_o  (),
+      .stage_release_i     ('0),
       .result_valid_i      (result_valid_i),
       .result_ready_o      (result_ready),
       .result_i            (result_i),

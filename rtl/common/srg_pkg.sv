@@ -301,6 +301,13 @@ package srg_pkg;
 
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
 
+  // Staged words of a job given back before its result, from the key generator.
+  typedef struct packed {
+    logic                valid;
+    part_id_t            part;
+    logic [JOB_ID_W-1:0] job_id;
+  } stage_release_t;
+
   // One AXI window of a partition, from the APB tables.
   typedef struct packed {
     axi_addr_t base;

@@ -6,6 +6,7 @@ module srg_qmgr
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
     parameter type stage_req_t = srg_pkg::stage_req_t,
     parameter type stage_rsp_t = srg_pkg::stage_rsp_t,
+    parameter type stage_release_t = srg_pkg::stage_release_t,
     parameter type result_t = srg_pkg::result_t,
     parameter type out_req_t = srg_pkg::out_req_t
 ) (
@@ -49,6 +50,9 @@ module srg_qmgr
     output stage_rsp_t   [CFG.num_cores-1:0] stage_rsp_o,
     input  stage_req_t                       stage_shared_req_i,
     output stage_rsp_t                       stage_shared_rsp_o,
+
+    // STAGING RELEASE
+    input stage_release_t stage_release_i,
 
     // GUARD
     input  logic       result_valid_i,
@@ -337,12 +341,16 @@ module srg_qmgr
   end
 
   // STAGING
+  // A generation gives its e word back when its context takes it, and its result later finds
+  // nothing held.
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       for (int j = 0; j < JOB_SLOTS; j++) begin
         stage_free[p][j] = (in_read[p][j] && stage_finished[p][j] && stage_status[p][j] != ST_OK)
             || (result_fire && result_i.part == part_id_t'(p)
-                && result_i.job_id == JOB_ID_W'(j));
+                && result_i.job_id == JOB_ID_W'(j))
+            || (stage_release_i.valid && stage_release_i.part == part_id_t'(p)
+                && stage_release_i.job_id == JOB_ID_W'(j));
       end
     end
   end
@@ -668,6 +676,11 @@ module srg_qmgr
   // every write uses ID 0
   a_b_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid_i |-> m_axi_bid_i == '0);
+
+  a_release_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_release_i.valid && !part_reset_i[PartW'(stage_release_i.part)]
+        |-> state_q[stage_release_i.part][job_idx_t'(stage_release_i.job_id)] == JOB_RUN);
 
   a_result_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,7 +6,8 @@ module srg_keygen_fetch
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
     parameter type req_t = kg_req_t,
     parameter type stage_req_t = srg_pkg::stage_req_t,
-    parameter type stage_rsp_t = srg_pkg::stage_rsp_t
+    parameter type stage_rsp_t = srg_pkg::stage_rsp_t,
+    parameter type stage_release_t = srg_pkg::stage_release_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,8 +25,9 @@ module srg_keygen_fetch
     output req_t                          req_o,
 
     // staging
-    output stage_req_t stage_req_o,
-    input  stage_rsp_t stage_rsp_i,
+    output stage_req_t     stage_req_o,
+    input  stage_rsp_t     stage_rsp_i,
+    output stage_release_t stage_release_o,
 
     input  logic [CFG.num_partitions-1:0] part_reset_i,
     output logic [CFG.num_partitions-1:0] part_idle_o
@@ -93,6 +95,14 @@ module srg_keygen_fetch
 
   assign req_valid_o = (state_q == F_SEND) && !dropped;
 
+  // The context keeps e from here on, so the staged word goes back in the cycle it takes the
+  // request. An ECC request staged nothing, and its release frees nothing.
+  assign stage_release_o = '{
+          valid: req_valid_o && free_i[PartW'(job_q.part)],
+          part: job_q.part,
+          job_id: job_q.job_id
+      };
+
   always_comb begin
     req_o = '0;
     req_o.job = job_q;
@@ -112,6 +122,12 @@ module srg_keygen_fetch
   a_context_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_o |-> free_i[PartW'(job_q.part)]);
+
+  a_release_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_release_o.valid && job_q.opcode == OP_RSA_KEYGEN |-> $past(
+      stage_rsp_i.valid
+  ));
 
   a_answer_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

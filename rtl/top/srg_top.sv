@@ -181,6 +181,7 @@ module srg_top
   logic [NumParts-1:0] kg_free;
   stage_req_t          kg_stage_req;
   stage_rsp_t          kg_stage_rsp;
+  stage_release_t      kg_stage_release;
   logic                kg_sub_valid;
   logic                kg_sub_ready;
   kg_sub_t             kg_sub;
@@ -353,6 +354,7 @@ module srg_top
       .stage_rsp_o         (stage_rsp),
       .stage_shared_req_i  (kg_stage_req),
       .stage_shared_rsp_o  (kg_stage_rsp),
+      .stage_release_i     (kg_stage_release),
       .result_valid_i      (result_valid),
       .result_ready_o      (result_ready),
       .result_i            (result),
@@ -531,6 +533,7 @@ module srg_top
       .req_o        (kg_request),
       .stage_req_o  (kg_stage_req),
       .stage_rsp_i  (kg_stage_rsp),
+      .stage_release_o(kg_stage_release),
       .part_reset_i (part_reset),
       .part_idle_o  (kg_fetch_idle)
   );
