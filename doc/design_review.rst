@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L9. Each row gives the failing case, its severity, the fix now in the design, and the
+cases L1 to L10. Each row gives the failing case, its severity, the fix now in the design, and the
 test or run that covers it. "Not yet" means the covering test does not exist in this release.
 
 .. list-table::
@@ -310,3 +310,13 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - minor
      - The merged write value and the addressed owner are taken in the APB setup phase.
      - ``test-regs``; the layout has not been run since
+   * - L10
+     - An ``RSA_KEYGEN`` kept its staged e word until the generation completed. Staging is freed
+       in placement order, so while a generation ran, the partition's later jobs could stage only
+       191 of the region's 192 words, and a job that needs the whole region waited for the
+       generation to end.
+     - minor
+     - The context copies e when it takes the request, and the staged word is freed in the same
+       cycle. An ``ECC_KEYGEN`` stages nothing.
+     - ``test-keygen-fetch`` (release in the cycle the context takes the request, with the job's
+       partition and id, and none after a partition reset); ``test-top`` (``kg_staging_full``)

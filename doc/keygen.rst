@@ -236,8 +236,15 @@ hands the request over with e (``kg_req_t``). An ECC request is handed over in t
 We read staging rather than carry e in the job record. A field of the record would widen every
 entry of the scheduler's queue RAM by 32 bits, although e is needed by at most one request at a
 time. The read costs one held job record, a 32-bit register for e, a four-state control and one
-more requester on the staging read port. The word stays in staging until the request's completion
-frees it.
+more requester on the staging read port.
+
+In the cycle the context takes the request, ``srg_keygen_fetch`` also gives the staged word back
+to the queue manager (``stage_release_t``, by partition and job), which frees it as it would at
+the job's result. The context keeps e from then on, so a generation holds no staging while it
+runs and the partition's later jobs have the whole region. An ``ECC_KEYGEN`` stages nothing and
+its release frees nothing. The final sub-job's result later finds no staging held for the job.
+The release is tested in ``make test-keygen-fetch``, with models of the staging port and the
+contexts.
 
 While a request is held, every context reads as busy to the scheduler, so requests are handed
 over one at a time. This adds at most ten cycles to the start of a generation. A partition

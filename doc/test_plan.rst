@@ -42,6 +42,11 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
        X25519 generation, two partitions at once, partition reset and entropy failure in
        mid-generation, slots not owned, e = 3 and 65537, a p at the bottom of its range, slow
        entropy with draws that yield, every key checked with Python
+   * - ``test-keygen-fetch``
+     - the hand-over of a generation request: e read from staging on the shared phase, an e of
+       2^32 or above passed on as zero, the staged word released in the cycle a context takes the
+       request, an ECC request with no staging read, and no request or release after a partition
+       reset
    * - ``test-model-ecc``, ``test-top-tlm``, ``test-top-tlm-ecc``
      - the ECC curve model against libcrypto (RFC 7748 vectors, twist and low-order points,
        ECDSA and ECDH on every curve), and the transaction-level model's cost figures

@@ -186,9 +186,6 @@ cycles (`make test-divstep`).
   given a schedule for any s.
 - A 512-bit Miller-Rabin round costs 60,968 core-cycles (`make test-core`), above the 45,000 the
   plan assumed for the fairness mix.
-- While an `RSA_KEYGEN` runs, its e word stays staged, and staging is freed in placement order, so
-  the partition's later jobs can stage at most 191 more words until the generation completes.
-  Other partitions are not affected.
 - An import or a key generation claims only the record at its header slot. A write into slots of
   another record of the same partition, whose header lies elsewhere, is not held against that
   record's users. A job's key is not checked again at dispatch or at the core's first read,
