@@ -341,7 +341,7 @@ module srg_qmgr
   end
 
   // STAGING
-  // A generation gives its e word back when its context takes it, and its result later finds
+  // A generation's e word is freed when its context takes the request, so its result later finds
   // nothing held.
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
