@@ -86,6 +86,16 @@ typedef struct {
   int cq_failed;
 } ring_t;
 
+/* a record claimed by a writer or a zeroization, from validation to the job's record */
+typedef struct {
+  int used;
+  int part;
+  uint32_t tag;
+  int first;
+  int length;
+  int zeroize;
+} hold_t;
+
 /* STATE */
 static int num_parts = 8;
 static int num_cores = 4;
@@ -102,6 +112,7 @@ static rsa_record_t *records[NUM_SLOTS];
 static int entropy_fail;
 static ring_t rings[MAX_PARTS];
 static job_t jobs[MAX_JOBS];
+static hold_t holds[MAX_JOBS];
 static int completed_count[MAX_PARTS];
 static char message[512];
 
@@ -194,6 +205,7 @@ void tlm_init(int partitions, int cores, int pe, int bits) {
   entropy_fail = 0;
   memset(rings, 0, sizeof(rings));
   memset(jobs, 0, sizeof(jobs));
+  memset(holds, 0, sizeof(holds));
   memset(completed_count, 0, sizeof(completed_count));
   message[0] = 0;
   tlm_ecc_init();
@@ -350,6 +362,64 @@ static int slots_owned(int part, int first, int length) {
   return 1;
 }
 
+/* RECORD CLAIMS */
+static int ranges_meet(int first, int length, int other, int other_length) {
+  return first < other + other_length && other < first + length;
+}
+
+/* length of the record with its header at slot in any of the models, 0 when there is none */
+static int record_length_at(int slot) {
+  if (records[slot] && records[slot]->valid) return records[slot]->length;
+  int length = tlm_ecc_record_length(slot);
+  return length ? length : tlm_kg_record_length(slot);
+}
+
+/* The checks of a writer's claim, in the order of the specification's table. A record counts
+   as another record wherever its header differs from the writer's. */
+int tlm_writer_check(int first, int length) {
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (holds[i].used && holds[i].zeroize && holds[i].first == first) return TLM_KEY_SLOT;
+  }
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (holds[i].used && !holds[i].zeroize && holds[i].first == first) return TLM_KEY_STATE;
+  }
+  for (int s = 0; s < NUM_SLOTS; s++) {
+    int other = record_length_at(s);
+    if (s != first && other && ranges_meet(first, length, s, other)) return TLM_KEY_SLOT;
+  }
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (holds[i].used && holds[i].first != first &&
+        ranges_meet(first, length, holds[i].first, holds[i].length))
+      return TLM_KEY_SLOT;
+  }
+  return TLM_OK;
+}
+
+/* A claim refused at validation holds nothing. Every other status comes after the grant. */
+static int claim_granted(int status) {
+  return status >= 0 && !(status >= TLM_UNSUPPORTED && status <= TLM_KEY_SLOT) &&
+         status != TLM_KEY_STATE;
+}
+
+static void add_hold(int part, uint32_t tag, int first, int length, int zeroize) {
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (holds[i].used) continue;
+    holds[i].used = 1;
+    holds[i].part = part;
+    holds[i].tag = tag;
+    holds[i].first = first;
+    holds[i].length = length;
+    holds[i].zeroize = zeroize;
+    return;
+  }
+}
+
+static void drop_hold(int part, uint32_t tag) {
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (holds[i].used && holds[i].part == part && holds[i].tag == tag) holds[i].used = 0;
+  }
+}
+
 typedef struct {
   int opcode;
   int flags;
@@ -458,6 +528,10 @@ static int validate(int part, const desc_t *desc) {
   if ((desc->opcode == OP_RSA_IMPORT || desc->opcode == OP_RSA_KEYGEN) &&
       !slots_owned(part, desc->slot, record_slots(desc->bits)))
     return TLM_KEY_SLOT;
+  if (desc->opcode == OP_RSA_IMPORT || desc->opcode == OP_RSA_KEYGEN) {
+    int claim = tlm_writer_check(desc->slot, record_slots(desc->bits));
+    if (claim != TLM_OK) return claim;
+  }
   if (ecc_keygen && !slots_owned(part, desc->slot, ecc_record_slots(desc->curve)))
     return TLM_KEY_SLOT;
 
@@ -776,7 +850,7 @@ static int needs_entropy(int opcode) {
   return opcode == OP_RSA_CRT_SIGN || opcode == OP_RSA_IMPORT;
 }
 
-int tlm_submit(int part, uint64_t desc_addr) {
+static int submit_job(int part, uint64_t desc_addr) {
   desc_t desc;
   parse_desc(&desc, desc_addr);
   job_t *job = new_job();
@@ -833,6 +907,32 @@ int tlm_submit(int part, uint64_t desc_addr) {
   return job->status;
 }
 
+/* slots a writer or a zeroization claims, taken before the prediction changes the records */
+static int claimed_length(const desc_t *desc) {
+  switch (desc->opcode) {
+    case OP_RSA_IMPORT:
+    case OP_RSA_KEYGEN:
+      return rsa_size_ok(desc->bits) ? record_slots(desc->bits) : 0;
+    case OP_ECC_IMPORT:
+    case OP_ECC_KEYGEN:
+      return ecc_record_slots(desc->curve);
+    case OP_KEY_ZEROIZE:
+      return record_length_at(desc->slot);
+    default:
+      return 0;
+  }
+}
+
+int tlm_submit(int part, uint64_t desc_addr) {
+  desc_t desc;
+  parse_desc(&desc, desc_addr);
+  int length = claimed_length(&desc);
+  int status = submit_job(part, desc_addr);
+  if (length > 0 && claim_granted(status))
+    add_hold(part, desc.tag, desc.slot, length, desc.opcode == OP_KEY_ZEROIZE);
+  return status;
+}
+
 /* COMPLETIONS */
 static int status_pauses(int status) {
   return status >= TLM_BAD_OPCODE && status <= TLM_WRITE_ERROR;
@@ -863,6 +963,7 @@ int tlm_complete(int part, uint64_t word0, uint64_t word1, int core_runs) {
   }
   job->done = 1;
   completed_count[part]++;
+  drop_hold(part, tag);
   if (status_pauses(job->status)) pause_ring(part, job->status);
   if (rings[part].cq_failed) pause_ring(part, TLM_WRITE_ERROR);
 
@@ -920,8 +1021,9 @@ void tlm_set_expected_status(int part, int tag, int status) {
   job_t *job = find_job(part, (uint32_t)tag, 1);
   if (!job) return;
   job->status = status;
+  if (!claim_granted(status)) drop_hold(part, (uint32_t)tag);
   /* KEY_STATE is given by validation, before any core */
-  if (status == 0x10) job->uses_core = 0;
+  if (status == TLM_KEY_STATE) job->uses_core = 0;
 }
 
 int tlm_result_words(int part, int tag) {
@@ -958,6 +1060,7 @@ int tlm_pause_code(int part) { return rings[part].paused ? rings[part].code : 0;
 void tlm_part_reset(int part) {
   for (int i = 0; i < MAX_JOBS; i++) {
     if (jobs[i].used && jobs[i].part == part) jobs[i].used = 0;
+    if (holds[i].used && holds[i].part == part) holds[i].used = 0;
   }
   memset(&rings[part], 0, sizeof(ring_t));
 }

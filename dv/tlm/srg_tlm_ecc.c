@@ -97,6 +97,8 @@ void tlm_ecc_overwrite(int first, int length) {
 
 void tlm_ecc_owner_change(int slot) { tlm_ecc_overwrite(slot, 1); }
 
+int tlm_ecc_record_length(int slot) { return records[slot].valid ? records[slot].length : 0; }
+
 static int is_ecc_opcode(int opcode) {
   return opcode >= OP_ECDSA_SIGN && opcode <= OP_ECC_IMPORT && opcode != OP_ECC_KEYGEN;
 }
@@ -216,9 +218,12 @@ static int validate(int part, const ecc_desc_t *desc, const int src[3], const in
     case OP_X25519:
       if (!owned || record->curve != desc->curve) return TLM_KEY_SLOT;
       break;
-    case OP_ECC_IMPORT:
+    case OP_ECC_IMPORT: {
       if (!tlm_slots_owned(part, desc->slot, record_length(desc->curve))) return TLM_KEY_SLOT;
+      int claim = tlm_writer_check(desc->slot, record_length(desc->curve));
+      if (claim != TLM_OK) return claim;
       break;
+    }
     case OP_KEY_ZEROIZE:
       if (!owned) return TLM_KEY_SLOT;
       break;

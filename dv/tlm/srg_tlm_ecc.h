@@ -34,6 +34,8 @@ typedef enum {
 void tlm_ecc_init(void);
 void tlm_ecc_owner_change(int slot);
 void tlm_ecc_overwrite(int first, int length);
+/* length of the valid ECC record with its header at slot, 0 when there is none */
+int tlm_ecc_record_length(int slot);
 
 /* 1 when the job is an ECC operation, or a zeroization of an ECC record, and ECC is enabled */
 int tlm_ecc_claims(int opcode, int slot);
@@ -50,6 +52,8 @@ int tlm_range_fails(uint64_t addr, int host_words, int is_write);
 int tlm_slots_owned(int part, int first, int length);
 int tlm_entropy_failed(void);
 void tlm_drop_rsa_records(int first, int length);
+/* the claim of an import or a generation of length slots at first: OK, KEY_SLOT or KEY_STATE */
+int tlm_writer_check(int first, int length);
 
 /* TESTBENCH */
 /* Until enabled, ECC opcodes are predicted as UNSUPPORTED, as the release without them does. */

@@ -51,6 +51,7 @@ typedef struct {
   int status;
   uint64_t charge;  /* exact cost, or 0 when only a nonzero charge is required */
   int on_core;
+  int created;  /* a generation that made its record entry */
 } kg_job_t;
 
 static int enabled;
@@ -73,6 +74,10 @@ void tlm_kg_owner_change(int slot) {
     kg_record_t *record = &kg_records[s];
     if (record->used && slot >= s && slot < s + record->length) record->valid = 0;
   }
+}
+
+int tlm_kg_record_length(int slot) {
+  return kg_records[slot].used ? kg_records[slot].length : 0;
 }
 
 static void drop_overlapping(int first, int length) {
@@ -172,6 +177,8 @@ static int validate_generation(int part, const kg_desc_t *desc, int *length, int
   *length = rsa ? rsa_record_slots(desc->bits) : ecc_record_slots(desc->curve);
   *type = rsa ? 1 : desc->curve + 1;
   if (!tlm_slots_owned(part, desc->slot, *length)) return TLM_KEY_SLOT;
+  int claim = tlm_writer_check(desc->slot, *length);
+  if (claim != TLM_OK) return claim;
 
   if (rsa) {
     src_words[0] = 1;
@@ -280,6 +287,7 @@ int tlm_kg_submit(int part, uint64_t desc_addr) {
       record->length = length;
       record->type = type;
       record->bits = desc.bits;
+      job->created = 1;
     }
     return job->status;
   }
@@ -302,7 +310,15 @@ int tlm_kg_complete(int part, uint32_t tag, int status, uint64_t charged, char *
   }
   if (generation(job->opcode)) {
     if (status == TLM_OK) kg_records[job->first].valid = 1;
-    else kg_records[job->first].used = 0;
+    else if (job->created) kg_records[job->first].used = 0;
+
+    /* a generation turned down by the validator runs no sub-job */
+    if (!job->created && charged != 0) {
+      snprintf(message, (size_t)size,
+               "partition %d tag 0x%08x: key generation refused with status 0x%02x charged %llu",
+               part, tag, status, (unsigned long long)charged);
+      return 1;
+    }
 
     /* sub-job cycles depend on the candidates drawn, so only their presence is checked */
     if (status == TLM_OK && charged == 0) {

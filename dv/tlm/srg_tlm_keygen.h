@@ -10,6 +10,8 @@ extern "C" {
 /* HOOKS FROM THE TRANSACTION-LEVEL MODEL */
 void tlm_kg_init(void);
 void tlm_kg_owner_change(int slot);
+/* length of the record a generation writes or wrote with its header at slot, 0 when none */
+int tlm_kg_record_length(int slot);
 
 /* 1 when the job is a key generation, or names a record that a key generation wrote, and key
    generation is enabled */

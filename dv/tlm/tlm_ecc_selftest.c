@@ -104,10 +104,21 @@ int main(void) {
   expect(tlm_complete(0, (uint64_t)tag | 0x15ull << 40, import_cost, -1), 1, "repeated record");
   src[0] = place(zero, 4);
   expect(submit(0x15, 1, 256, 4, src, NULL, &tag), TLM_KEY_INVALID, "import of zero");
+  expect(tlm_complete(0, (uint64_t)tag | 0x0Bull << 32 | 0x15ull << 40,
+                      (uint64_t)tlm_ecc_end_cost(0x15, 1, 0, END_D_ZERO), -1),
+         0, "record of the import of zero");
   src[0] = place(p256->n, 4);
   expect(submit(0x15, 1, 256, 4, src, NULL, &tag), TLM_KEY_INVALID, "import of n");
+  expect(tlm_complete(0, (uint64_t)tag | 0x0Bull << 32 | 0x15ull << 40,
+                      (uint64_t)tlm_ecc_end_cost(0x15, 1, 0, END_D_HIGH), -1),
+         0, "record of the import of n");
   src[0] = place(d, 4);
   expect(submit(0x15, 1, 384, 4, src, NULL, &tag), TLM_OK, "import with another size_bits");
+
+  /* writers that meet a held or valid record */
+  expect(submit(0x15, 1, 256, 4, src, NULL, &tag), TLM_KEY_STATE, "import of a held record");
+  expect(submit(0x15, 1, 256, 6, src, NULL, &tag), TLM_KEY_SLOT, "import inside a held record");
+  expect(submit(0x15, 1, 256, 2, src, NULL, &tag), TLM_KEY_SLOT, "import across two records");
   expect(submit(0x15, 5, 256, 4, src, NULL, &tag), TLM_BAD_FIELD, "import of curve 5");
   expect(submit(0x15, 1, 256, 20, src, NULL, &tag), TLM_KEY_SLOT, "import into unowned slots");
   expect(submit(0x14, 1, 256, 4, src, NULL, &tag), TLM_WINDOW,
@@ -178,6 +189,8 @@ int main(void) {
   uint32_t u[L] = {9}, out[L], one[L] = {1};
   src[0] = place(scalar, 4);
   expect(submit(0x15, 4, 255, 8, src, NULL, &tag), TLM_OK, "X25519 import");
+  expect(tlm_complete(0, (uint64_t)tag | 0x15ull << 40, (uint64_t)tlm_ecc_full_cost(0x15, 4, 0), -1),
+         0, "X25519 import record");
   src[0] = place(u, 4);
   dst[0] = buffer(4);
   expect(submit(0x13, 4, 255, 8, src, dst, &tag), TLM_OK, "X25519");
@@ -191,7 +204,15 @@ int main(void) {
 
   /* zeroization, then the record is gone; entropy failure */
   expect(submit(0x20, 0, 0, 8, NULL, NULL, &tag), TLM_OK, "zeroization");
+  uint32_t zeroization = tag;
   expect(submit(0x13, 4, 255, 8, src, dst, &tag), TLM_KEY_SLOT, "X25519 after zeroization");
+
+  /* the record stays claimed until the zeroization's record */
+  expect(submit(0x15, 4, 255, 8, src, NULL, &tag), TLM_KEY_SLOT, "import of a record being zeroized");
+  expect(submit(0x15, 4, 255, 10, src, NULL, &tag), TLM_KEY_SLOT,
+         "import over a record being zeroized");
+  expect(tlm_complete(0, (uint64_t)zeroization | 0x20ull << 40, 0, -1), 0, "zeroization record");
+  expect(submit(0x15, 4, 255, 10, src, NULL, &tag), TLM_OK, "import after the zeroization");
   tlm_set_entropy_fail(1);
   src[0] = place(hash, 4);
   dst[0] = buffer(4);
