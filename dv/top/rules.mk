@@ -218,6 +218,13 @@ test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_STREAM))
 TOP_TESTS_KG_REWRITE := kg_rewrite_generation kg_rewrite_import kg_rewrite_zeroize kg_light_load
 test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE))
 
+# Writers whose range meets another record, zeroizations that wait beside each other, and
+# staging behind a running generation.
+TOP_TESTS_KEY_RECORDS := kr_overlap_ecc_user_first kr_overlap_ecc_writer_first \
+  kr_overlap_rsa_user_first kr_overlap_rsa_writer_first kr_overlap_zeroize kr_zeroize_beside \
+  kg_staging_full
+test-top: $(addprefix test-top-small-,$(TOP_TESTS_KEY_RECORDS))
+
 # On the default build the busy partition generates an RSA-2048 key and is reset once the other
 # partition's P-256 key is made. With one key its signatures hold at most two cores.
 TOP_TESTS_KG_LOAD_LONG := kg_light_load_long kg_light_load_one_key_long

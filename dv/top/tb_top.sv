@@ -285,6 +285,7 @@ module tb_top;
   `include "tb_top_keygen_smoke.svh"
   `include "tb_top_keygen_tests.svh"
   `include "tb_top_fault.svh"
+  `include "tb_top_key_records.svh"
 
   // ENTROPY SOURCE
   // Words come from $urandom, which follows the run's seed. A word is held until it is taken.
@@ -461,6 +462,34 @@ module tb_top;
       "keygen_smoke":
       fork
         test_keygen_smoke();
+      join
+      "kr_overlap_ecc_user_first":
+      fork
+        test_kr_overlap_ecc_user_first();
+      join
+      "kr_overlap_ecc_writer_first":
+      fork
+        test_kr_overlap_ecc_writer_first();
+      join
+      "kr_overlap_rsa_user_first":
+      fork
+        test_kr_overlap_rsa_user_first();
+      join
+      "kr_overlap_rsa_writer_first":
+      fork
+        test_kr_overlap_rsa_writer_first();
+      join
+      "kr_overlap_zeroize":
+      fork
+        test_kr_overlap_zeroize();
+      join
+      "kr_zeroize_beside":
+      fork
+        test_kr_zeroize_beside();
+      join
+      "kg_staging_full":
+      fork
+        test_kg_staging_full();
       join
       default:
       fork

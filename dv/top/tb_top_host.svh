@@ -322,6 +322,7 @@
 
   // COMPLETIONS
   longint record_cycles[$];
+  longint record_cycle_of[bit [39:0]];  // by {partition, tag}
   host_word_t victim_words0[int];  // records of one partition by tag
   host_word_t victim_words1[int];
   int         flood_victim = -1;
@@ -335,6 +336,7 @@
                from_fifo ? " from the overflow FIFO" : "");
     if (!from_fifo) records_seen[p]++;
     record_cycles.push_back(longint'(cycle));
+    record_cycle_of[key] = longint'(cycle);
     if (p == flood_victim) begin
       victim_words0[tag] = word0;
       victim_words1[tag] = word1;
