@@ -123,6 +123,59 @@ mid-traffic, and each port is used in the first cycle after the reset ends.
    * - ``reset_crt_in_flight``
      - partition reset while both halves of a signature run and a record write is on the bus
 
+Key records
+-----------
+
+These tests follow the rules of the specification on records that would overlap, on zeroizations
+that wait beside each other and on staging while a generation runs (``doc/interface.rst``,
+sections Record state and users, Zeroization and Rings). They run on the two-core build with P-256 and
+RSA-512 keys. Every refused writer or zeroization must complete with ``KEY_SLOT``, pause the ring,
+use no core and leave its result buffer as it was filled. Every signature is verified by
+libcrypto against the key it must have used, the valid bit of ``KEY_OWNER`` must show which
+headers hold a record afterwards, and the alarm and its cause registers must stay clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it does
+   * - ``kr_overlap_ecc_user_first``
+     - a signature is counted on a P-256 record at h, then an import with header h + 2 and,
+       after the resume, a generation with header h + 1 are refused while the signature runs.
+       The signature and a later one on the record verify under the old key.
+   * - ``kr_overlap_ecc_writer_first``
+     - an import at h + 2 waits for a signature queued ahead of it on its own record, and an
+       import at h, whose range reaches h + 2, is refused. An import whose range reaches the
+       header of a running generation is refused too. The signature completes before the import
+       that waits for it, and both new records sign correctly.
+   * - ``kr_overlap_rsa_user_first``
+     - three signatures on an RSA-512 record wait on chip while partition 1 holds both cores. An
+       import with its header inside the record, a generation whose range covers the header and
+       an import whose range ends on it are refused. The signatures and a later one use the old
+       key.
+   * - ``kr_overlap_rsa_writer_first``
+     - an import at h waits for a signature queued ahead of it, while imports with headers at h
+       + 7 and h + 13 and a generation whose range ends on h are refused. An import whose range
+       covers the header of a running generation is refused as well. The imported and the
+       generated keys both sign correctly.
+   * - ``kr_overlap_zeroize``
+     - zeroizations naming an inner or last slot of an RSA or a P-256 record are refused and the
+       records stay valid. A zeroization of the RSA record completes while its P-256 neighbour
+       signs, and a zeroization of the P-256 record completes before signatures queued on the
+       next RSA record, which stays usable.
+   * - ``kr_zeroize_beside``
+     - partition 0 zeroizes records that its own signatures still use. Partition 1's zeroization
+       of an idle record must complete while they run, and each waiting zeroization after the
+       users of its record. With three zeroizations waiting, partition 1's zeroization and a
+       signature refused at validation complete, and partition 0's ``SQ_HEAD`` passes the
+       descriptor queued behind them.
+   * - ``kg_staging_full``
+     - seven public RSA-2048 exponentiations of 65 staged words each are queued behind an
+       RSA-512 generation of the same partition, and each must complete before the generation.
+       The specification gives no size for the staging region, so the jobs stage 455 words in
+       all, more than twice the 192 words the model takes for it.
+
 Performance runs
 ----------------
 

@@ -190,6 +190,9 @@ cycles (`make test-divstep`).
 - While an `RSA_KEYGEN` runs, its e word stays staged, and staging is freed in placement order, so
   the partition's later jobs can stage at most 191 more words until the generation completes.
   Other partitions are not affected.
+- The specification gives no size for a partition's staging region. `kg_staging_full` therefore
+  queues 455 staged words behind a generation, more than twice the 192 words the
+  transaction-level model assumes, instead of jobs that fill the region exactly.
 - An import or a key generation claims only the record at its header slot. A write into slots of
   another record of the same partition, whose header lies elsewhere, is not held against that
   record's users. A job's key is not checked again at dispatch or at the core's first read,
