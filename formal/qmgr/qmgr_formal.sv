@@ -1,4 +1,4 @@
-// Formal harness of the queue manager at one core, two partitions, one window and small rings.
+// Formal harness of the queue manager at one core, two partitions and small rings.
 module qmgr_formal
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
@@ -29,16 +29,20 @@ module qmgr_formal
     input host_word_t                     host_word_i        // read by the RAM stand-in
 );
 
+`ifdef ALL_WINDOWS
+  localparam int unsigned NumWindows = 4;
+`else
+  localparam int unsigned NumWindows = 1;
+`endif
   localparam srg_cfg_t CFG = '{
       num_cores: 1,
       num_pe: 8,
       num_partitions: 2,
       max_operand_bits: 2048,
       num_key_slots: 512,
-      num_windows: 1
+      num_windows: NumWindows
   };
   localparam int unsigned NumParts = 2;
-  localparam int unsigned NumWindows = 1;
   localparam int unsigned CountW = 6;
   localparam int unsigned OvfDepth = 8;
 
@@ -444,41 +448,242 @@ module qmgr_formal
 
   // EXACTLY ONCE
   // A descriptor is accepted when SQ_HEAD moves past it. Its completion is a record on the ring
-  // (CQ_TAIL event) or a push to the overflow FIFO. A partition reset clears both counts.
-  count_t    [NumParts-1:0] accepted_q;
-  count_t    [NumParts-1:0] completed_q;
+  // (CQ_TAIL event) or a push to the overflow FIFO. The open count is accepted less completed,
+  // kept as one difference so that it cannot wrap, and a partition reset clears it. A ring event
+  // and an overflow push can come in the same cycle, because the event follows its retirement
+  // by a cycle and the push does not, so both are counted.
+  typedef logic signed [CountW:0] open_t;
+
+  open_t     [NumParts-1:0] open_q;
   ring_idx_t [NumParts-1:0] sq_head_q;
   logic      [NumParts-1:0] reset_q;
   logic      [NumParts-1:0] accepted;
   logic      [NumParts-1:0] completed;
+  logic      [NumParts-1:0] overflowed;
+  open_t     [NumParts-1:0] open_count;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      accepted[p]  = ring_state[p].sq_head != sq_head_q[p];
-      completed[p] = ring_event[p].completion || (ovf_fire && ovf_push.part == part_id_t'(p));
+      accepted[p] = ring_state[p].sq_head != sq_head_q[p];
+      overflowed[p] = ovf_fire && ovf_push.part == part_id_t'(p);
+      completed[p] = ring_event[p].completion || overflowed[p];
+      open_count[p] = open_q[p] + open_t'(accepted[p]) - open_t'(ring_event[p].completion)
+          - open_t'(overflowed[p]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q <= '0;
-      completed_q <= '0;
+      open_q <= '0;
       sq_head_q <= '0;
       reset_q <= '0;
     end else begin
       reset_q <= part_reset_i;
       for (int p = 0; p < NumParts; p++) begin
         sq_head_q[p] <= ring_state[p].sq_head;
-        if (part_reset_i[p]) begin
-          accepted_q[p]  <= '0;
-          completed_q[p] <= '0;
-        end else begin
-          accepted_q[p]  <= accepted_q[p] + count_t'(accepted[p]);
-          completed_q[p] <= completed_q[p] + count_t'(completed[p]);
+        open_q[p] <= part_reset_i[p] ? '0 : open_count[p];
+      end
+    end
+  end
+
+  // PROBES
+  // Every internal name that the properties read is taken here, and nowhere else.
+  localparam int unsigned Entries = srg_qmgr_writer_pkg::WRITER_ENTRIES;
+  localparam logic [2:0] ValidateIdle = 3'd0;
+  localparam logic [2:0] ValidateDone = 3'd6;
+
+  job_state_e [NumParts-1:0][JOB_SLOTS-1:0] slot_state;
+  job_move_t                                check_done;
+  retire_t                                  retire;
+  logic       [                      2:0]   validate_state;
+  part_id_t                                 validate_part;
+  job_idx_t                                 validate_job;
+  logic       [         Entries-1:0]        entry_valid;
+  logic       [         Entries-1:0]        entry_dropped;
+  part_id_t   [         Entries-1:0]        entry_part;
+  job_idx_t   [         Entries-1:0]        entry_job;
+  logic                                     offer_load;
+  part_id_t                                 offer_part;
+  job_idx_t                                 offer_job;
+  logic                                     offer_valid;
+  job_t                                     offer_held;
+
+  assign slot_state = dut.state_q;
+  assign check_done = dut.check_done;
+  assign retire = dut.retire;
+  assign validate_state = dut.u_validate.state_q;
+  assign validate_part = dut.u_validate.part_q;
+  assign validate_job = dut.u_validate.job_q;
+  assign offer_load = dut.u_offer.offer_load_q;
+  assign offer_part = dut.u_offer.offer_part_q;
+  assign offer_job = dut.u_offer.offer_job_q;
+  assign offer_valid = dut.u_offer.job_valid_q;
+  assign offer_held = dut.u_offer.job_q;
+
+  logic       [         Entries-1:0][2:0]   entry_issued;
+  logic       [         Entries-1:0][2:0]   entry_done;
+  logic       [         Entries-1:0]        entry_cpl_wait;
+  logic       [         Entries-1:0]        entry_cpl_sent;
+  logic       [         Entries-1:0]        entry_cpl_done;
+  logic       [         Entries-1:0]        entry_data_done;
+  srg_qmgr_writer_pkg::writer_cmd_t [1:0]   command;
+  logic       [                      1:0]   command_count;
+  logic       [                      1:0]   engine_state;
+  srg_qmgr_writer_pkg::writer_cmd_t         engine_command;
+  logic       [         3:0][2:0]           response;  // cpl flag above the entry index
+  logic       [                      2:0]   response_count;
+  logic       [                      1:0]   response_head;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_entry_probe
+    assign entry_valid[i] = dut.u_writer.entry_q[i].valid;
+    assign entry_dropped[i] = dut.u_writer.entry_q[i].dropped;
+    assign entry_part[i] = dut.u_writer.entry_q[i].part;
+    assign entry_job[i] = dut.u_writer.entry_q[i].job;
+    assign entry_issued[i] = dut.u_writer.entry_q[i].issued;
+    assign entry_done[i] = dut.u_writer.entry_q[i].done;
+    assign entry_cpl_wait[i] = dut.u_writer.entry_q[i].cpl_sent && dut.u_writer.entry_q[i].cpl_bus
+        && !dut.u_writer.entry_q[i].cpl_done;
+    assign entry_cpl_sent[i] = dut.u_writer.entry_q[i].cpl_sent;
+    assign entry_cpl_done[i] = dut.u_writer.entry_q[i].cpl_done;
+    assign entry_data_done[i] = dut.u_writer.entry_q[i].data_done;
+  end
+
+  assign command = dut.u_writer.u_burst.cmd_q;
+  assign command_count = dut.u_writer.u_burst.cmd_count_q;
+  assign engine_state = dut.u_writer.u_burst.engine_q;
+  assign engine_command = dut.u_writer.u_burst.cur_q;
+  assign response = dut.u_writer.u_burst.bfifo_q;
+  assign response_count = dut.u_writer.u_burst.bcount_q;
+  assign response_head = dut.u_writer.u_burst.bhead_q;
+
+  // OWED COMPLETIONS
+  // One bit per job table entry, set when its descriptor is accepted and cleared by its
+  // completion. A completion finds its bit set, and an acceptance finds it clear.
+  logic [NumParts-1:0][JOB_SLOTS-1:0] owed_q;
+  logic                               retire_counted;
+
+  assign retire_counted = retire.valid && retire.kind != RETIRE_DROP;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      if (check_done.valid) owed_q[check_done.part[0]][check_done.job] <= 1'b1;
+      if (retire_counted) owed_q[retire.part[0]][retire.job] <= 1'b0;
+      for (int p = 0; p < NumParts; p++) begin
+        if (part_reset_i[p]) owed_q[p] <= '0;
+      end
+    end
+  end
+
+  function automatic logic accepted_state(job_state_e state);
+    return state inside {JOB_STAGE, JOB_READ, JOB_READY, JOB_RUN, JOB_ZERO, JOB_END, JOB_WRITE};
+  endfunction
+
+  // A partition that the reset assumption holds in reset in this cycle.
+  logic [NumParts-1:0] draining;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      draining[p] = reset_age_q[p] != '0 && (reset_age_q[p] < 2'd3 || !part_idle[p]);
+    end
+  end
+
+  // SERVICE
+  // With neighbours that answer within Patience cycles, every accepted descriptor completes
+  // within Bound cycles. A partition reset drops its jobs and restarts their ages.
+  localparam int unsigned Patience = 2;
+`ifndef SERVICE_BOUND
+`define SERVICE_BOUND 255
+`endif
+  localparam int unsigned Bound = `SERVICE_BOUND;
+
+  typedef logic [7:0] age_t;
+
+  age_t [NumParts-1:0][JOB_SLOTS-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (part_reset_i[p] || !owed_q[p][j]) age_q[p][j] <= '0;
+          else if (age_q[p][j] != '1) age_q[p][j] <= age_q[p][j] + 1'b1;
         end
       end
     end
   end
+
+  // The cycles that each neighbour has kept the queue manager waiting.
+  typedef logic [3:0] wait_t;
+
+  wait_t ar_wait;
+  wait_t aw_wait;
+  wait_t w_wait;
+  wait_t r_wait;
+  wait_t b_wait;
+  wait_t job_wait;
+  wait_t result_wait;
+  wait_t zero_ready_wait;
+  wait_t zero_done_wait;
+  wait_t [NumParts-1:0] pop_wait;
+  logic b_owed;
+
+  assign b_owed = b_count_q != aw_count_q && b_count_q != wlast_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_wait <= '0;
+      aw_wait <= '0;
+      w_wait <= '0;
+      r_wait <= '0;
+      b_wait <= '0;
+      job_wait <= '0;
+      result_wait <= '0;
+      zero_ready_wait <= '0;
+      zero_done_wait <= '0;
+      pop_wait <= '0;
+    end else begin
+      ar_wait <= (arvalid && !m_axi_arready_i) ? ar_wait + 1'b1 : '0;
+      aw_wait <= (awvalid && !m_axi_awready_i) ? aw_wait + 1'b1 : '0;
+      w_wait <= (wvalid && !m_axi_wready_i) ? w_wait + 1'b1 : '0;
+      r_wait <= (read_busy_q != '0 && !m_axi_rvalid_i) ? r_wait + 1'b1 : '0;
+      b_wait <= (b_owed && !m_axi_bvalid_i) ? b_wait + 1'b1 : '0;
+      job_wait <= (job_valid && !job_ready_i) ? job_wait + 1'b1 : '0;
+      result_wait <= (running_q != '0 && !result_valid_i) ? result_wait + 1'b1 : '0;
+      zero_ready_wait <= (key_zero_req.valid && !key_zero_ready_i) ? zero_ready_wait + 1'b1 : '0;
+      zero_done_wait <= (zero_sent_q && !key_zero_rsp_i.done) ? zero_done_wait + 1'b1 : '0;
+      for (int p = 0; p < NumParts; p++) begin
+        pop_wait[p] <= (ovf_count[p] != '0 && !ovf_pop_i[p]) ? pop_wait[p] + 1'b1 : '0;
+      end
+    end
+  end
+
+`ifdef LIVE
+  always_comb begin
+    if (ar_wait >= wait_t'(Patience)) assume (m_axi_arready_i);
+    if (aw_wait >= wait_t'(Patience)) assume (m_axi_awready_i);
+    if (w_wait >= wait_t'(Patience)) assume (m_axi_wready_i);
+    if (r_wait >= wait_t'(Patience)) assume (m_axi_rvalid_i);
+    if (b_wait >= wait_t'(Patience)) assume (m_axi_bvalid_i);
+    if (job_wait >= wait_t'(Patience)) assume (job_ready_i);
+    if (result_wait >= wait_t'(Patience)) assume (result_valid_i);
+    if (zero_ready_wait >= wait_t'(Patience)) assume (key_zero_ready_i);
+    if (zero_done_wait >= wait_t'(Patience)) assume (key_zero_rsp_i.done);
+    for (int p = 0; p < NumParts; p++) begin
+      if (pop_wait[p] >= wait_t'(Patience)) assume (ovf_pop_i[p]);
+    end
+  end
+`endif
+
+  // A retirement whose job came back from a core with result data that the writer put in host
+  // memory.
+  logic result_written;
+
+  assign result_written = retire_counted && dut.u_writer.head_entry.from_guard
+      && dut.u_writer.head_entry.has_data && dut.u_writer.head_entry.issued != '0
+      && retire.status == ST_OK;
 
   // WRITE ORDER
   // With one partition at quota one, a two-beat burst to the slot at CQ_TAIL is the record.
@@ -519,12 +724,9 @@ module qmgr_formal
     always_comb begin
       if (rst_ni && !part_reset_i[p]) begin
 `ifndef LOCAL_ONLY
-        no_completion_without_descriptor :
-        assert (completed_q[p] + count_t'(completed[p]) <= accepted_q[p] + count_t'(accepted[p]));
-        no_job_lost :
-        assert (accepted_q[p] + count_t'(accepted[p]) - completed_q[p] - count_t'(completed[p])
-                <= count_t'(part_inflight[p]));
-        quota_kept : assert (part_inflight[p] + ovf_count[p] <= quota[p]);
+        no_completion_without_descriptor : assert (open_count[p] >= 0);
+        no_job_lost : assert (open_count[p] <= open_t'(part_inflight[p]));
+        quota_kept : assert (5'(part_inflight[p]) + 5'(ovf_count[p]) <= 5'(quota[p]));
 `endif
         head_steps_by_one :
         assert (!accepted[p] || ring_state[p].sq_head
@@ -536,6 +738,174 @@ module qmgr_formal
     end
   end
 
+`ifdef ONCE
+  always_comb begin
+    if (rst_ni) begin
+      once_per_descriptor : assert (!retire_counted || owed_q[retire.part[0]][retire.job]);
+      accepted_into_free_entry :
+      assert (!check_done.valid || !owed_q[check_done.part[0]][check_done.job]);
+    end
+  end
+
+`endif
+
+`ifdef LIVE
+  for (genvar p = 0; p < NumParts; p++) begin : g_live_part
+    for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
+      always_comb begin
+        if (rst_ni) begin
+          completes_in_bound : assert (age_q[p][j] < age_t'(Bound));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      staged_job_completed : cover (result_written);
+    end
+  end
+`endif
+
+`ifdef ONCE
+  // INVARIANTS
+  // Not properties of their own. They hold the induction to the states that reset can reach.
+  // Every job table entry is owed a completion exactly while it is past validation, and the open
+  // count is the number owed less a record leaving for the overflow FIFO in this cycle.
+  for (genvar p = 0; p < NumParts; p++) begin : g_once_part
+    for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
+      always_comb begin
+        if (rst_ni) begin
+          owed_when_accepted : assert (owed_q[p][j] == accepted_state(slot_state[p][j]));
+          slot_state_known : assert (slot_state[p][j] <= JOB_WRITE);
+          running_known : assert (!running_q[p][j] || slot_state[p][j] == JOB_RUN);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni && !part_reset_i[p] && !reset_q[p]) begin
+        open_is_owed :
+        assert (open_count[p] == open_t'($countones(owed_q[p])) - open_t'(overflowed[p]));
+      end
+      if (rst_ni) begin
+        reset_age_known : assert ((reset_age_q[p] != '0) == reset_q[p]);
+      end
+      if (rst_ni && reset_q[p]) begin
+        reset_clears :
+        assert (open_q[p] == 0 && ring_state[p].sq_head == '0 && !ring_event[p].completion
+                && owed_q[p] == '0);
+      end
+      if (rst_ni && reset_age_q[p] >= 2'd2) begin
+        head_cleared : assert (sq_head_q[p] == '0);
+      end
+      if (rst_ni && part_idle[p] && reset_age_q[p] == 2'd3) begin
+        idle_writer_empty :
+        assert (!(entry_valid[0] && entry_part[0] == part_id_t'(p))
+                && !(entry_valid[1] && entry_part[1] == part_id_t'(p))
+                && !(entry_valid[2] && entry_part[2] == part_id_t'(p))
+                && !(entry_valid[3] && entry_part[3] == part_id_t'(p)));
+        idle_offer_empty :
+        assert (!(offer_load && offer_part == part_id_t'(p))
+                && !(offer_valid && offer_held.part == part_id_t'(p)));
+        idle_validator_empty :
+        assert (!(validate_state != ValidateIdle && validate_part == part_id_t'(p)));
+      end
+    end
+  end
+
+  // Every burst of the writer's command queue, address stage and response FIFO belongs to a
+  // valid entry and is counted in it, and a queued command names the partition of its entry.
+  function automatic int unsigned bursts_of(int unsigned index, logic cpl);
+    int unsigned count = 0;
+    for (int k = 0; k < 2; k++) begin
+      if (k < command_count && command[k].idx == 2'(index) && command[k].cpl == cpl) begin
+        count++;
+      end
+    end
+    if (engine_state == 2'd1 && engine_command.idx == 2'(index) && engine_command.cpl == cpl) begin
+      count++;
+    end
+    for (int m = 0; m < 4; m++) begin
+      if (m < response_count && response[2'(response_head + 2'(m))] == {cpl, 2'(index)}) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    if (rst_ni) begin
+      writer_queues_known :
+      assert (command_count <= 2'd2 && engine_state <= 2'd2 && response_count <= 3'd4
+              && (engine_state != 2'd1 || response_count < 3'd4)
+              && awvalid == (engine_state == 2'd1)
+              && aw_count_q - b_count_q == count_t'(response_count));
+      command_part :
+      assert ((command_count < 2'd1 || (entry_valid[command[0].idx]
+                                        && entry_part[command[0].idx] == command[0].part))
+              && (command_count < 2'd2 || (entry_valid[command[1].idx]
+                                           && entry_part[command[1].idx] == command[1].part)));
+    end
+  end
+
+  // The validator holds a job in validation, the hand-off holds a job that runs, and every
+  // writer entry holds a distinct job of the writer. A draining partition is exempt.
+  always_comb begin
+    if (rst_ni) begin
+      validate_known : assert (validate_state <= ValidateDone && validate_part < NumParts);
+      validate_holds_check :
+      assert (validate_state == ValidateIdle
+              || slot_state[validate_part[0]][validate_job] == JOB_CHECK
+              || reset_age_q[validate_part[0]] == 2'd1);
+      offer_known : assert (offer_part < NumParts && offer_held.part < NumParts
+                            && offer_held.job_id < JOB_SLOTS);
+      offer_loads_run :
+      assert (!offer_load || draining[offer_part[0]]
+              || (slot_state[offer_part[0]][offer_job] == JOB_RUN
+                  && !running_q[offer_part[0]][offer_job]));
+      offer_holds_run :
+      assert (!offer_valid || draining[offer_held.part[0]]
+              || (slot_state[offer_held.part[0]][offer_held.job_id[2:0]] == JOB_RUN
+                  && !running_q[offer_held.part[0]][offer_held.job_id[2:0]]
+                  && !(offer_load && offer_part == offer_held.part
+                       && offer_job == offer_held.job_id[2:0])));
+    end
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : g_once_entry
+    always_comb begin
+      if (rst_ni && entry_valid[i]) begin
+        entry_known : assert (entry_part[i] < NumParts);
+        entry_holds_write :
+        assert (draining[entry_part[i][0]]
+                || (slot_state[entry_part[i][0]][entry_job[i]] == JOB_WRITE && !entry_dropped[i]));
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        entry_bursts_counted :
+        assert (!entry_valid[i] ? bursts_of(i, 1'b0) == 0 && bursts_of(i, 1'b1) == 0
+                : (entry_issued[i] - entry_done[i] == 3'(bursts_of(i, 1'b0))
+                   && bursts_of(i, 1'b1) == 32'(entry_cpl_wait[i])));
+        record_after_bursts :
+        assert (!entry_valid[i] || ((!entry_cpl_sent[i] || (entry_data_done[i]
+                                                              && entry_issued[i] == entry_done[i]))
+                                    && (!entry_cpl_done[i] || entry_cpl_sent[i])));
+      end
+    end
+    for (genvar k = i + 1; k < Entries; k++) begin : g_pair
+      always_comb begin
+        if (rst_ni && entry_valid[i] && entry_valid[k]) begin
+          entries_distinct :
+          assert (entry_part[i] != entry_part[k] || entry_job[i] != entry_job[k]);
+        end
+      end
+    end
+  end
+`endif
+
+`ifndef ONCE
   always_comb begin
     if (rst_ni) begin
       ar_held : assert (!ar_wait_q || (arvalid && araddr == araddr_q && arlen == arlen_q));
@@ -555,6 +925,7 @@ module qmgr_formal
       overflow_seen : cover (ovf_fire);
     end
   end
+`endif
 `endif
 
 endmodule
