@@ -10,6 +10,7 @@ module sched_formal
     input job_t                                ram_job_i,        // read by the job RAM stand-in
     input logic                                sub_valid_i,
     input kg_sub_t                             sub_i,
+    input logic       [2:0]                    kg_free_i,
     input logic       [2:0]                    halt_i,
     input logic       [2:0]                    part_reset_i,
     input logic                                entropy_fail_i,
@@ -68,11 +69,14 @@ module sched_formal
   end
 
   // JOBS
-  // Staged jobs and the words the job RAM returns are any RSA job of small cost.
+  // Staged jobs and the words the job RAM returns are any RSA job of small cost, or a key
+  // generation request. The queue manager gives a request no cost and no entropy words. A
+  // request that asked for entropy could be rejected for it in the cycle it is handed over.
   function automatic logic allowed(job_t job);
-    return job.cost >= 2 && job.cost <= MaxCost
-        && (job.opcode == OP_RSA_MODEXP || job.opcode == OP_RSA_CRT_SIGN)
-        && job.entropy_words <= 2 && job.key_slot < 2;
+    return job.key_slot < 2
+        && (((job.opcode == OP_RSA_MODEXP || job.opcode == OP_RSA_CRT_SIGN)
+             && job.cost >= 2 && job.cost <= MaxCost && job.entropy_words <= 2)
+            || (is_keygen(job.opcode) && job.cost == '0 && job.entropy_words == '0));
   endfunction
 
   // Key generation sends sub-jobs of its own opcodes, and finish records that no core takes.
@@ -129,6 +133,8 @@ module sched_formal
 
   // DEVICE
   logic                         sub_ready;
+  logic                         kg_req_valid;
+  job_t                         kg_req;
   logic                         sub_end_valid;
   kg_sub_end_t                  sub_end;
   logic                         job_ready;
@@ -150,9 +156,9 @@ module sched_formal
       .job_valid_i      (job_valid_i),
       .job_ready_o      (job_ready),
       .job_i            (job_i),
-      .kg_req_valid_o   (),
-      .kg_req_o         (),
-      .kg_free_i        ('0),
+      .kg_req_valid_o   (kg_req_valid),
+      .kg_req_o         (kg_req),
+      .kg_free_i        (kg_free_i),
       .sub_valid_i      (sub_valid_i),
       .sub_ready_o      (sub_ready),
       .sub_i            (sub_i),
@@ -182,6 +188,71 @@ module sched_formal
       .end_o            (end_event),
       .charge_total_o   (charge_total)
   );
+
+  // KEY GENERATOR
+  // A context is held from the hand-over of its request until its finish record is taken. It
+  // offers sub-jobs only while held, and reports itself free at any time it is not held.
+  logic [NumParts-1:0] kg_held_q;
+  logic [NumParts-1:0] kg_handed;
+  logic                sub_taken;
+
+  assign sub_taken = sub_valid_i && sub_ready;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      kg_handed[part] = kg_req_valid && 32'(kg_req.part) == part;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kg_held_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        if (part_reset_i[part] || (sub_taken && sub_i.finish && 32'(sub_i.job.part) == part)) begin
+          kg_held_q[part] <= 1'b0;
+        end else if (kg_handed[part]) begin
+          kg_held_q[part] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // PARTITION RESET
+  // The register file holds a partition reset for two cycles at least and then until the
+  // scheduler reports the partition idle and the key generator has no offer of it left. The key
+  // generator keeps an offer across the reset, so it can be taken while the reset lasts.
+  logic [NumParts-1:0][1:0] reset_age_q;
+  logic [NumParts-1:0]      offer_q;
+  logic [NumParts-1:0]      draining;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+      offer_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        offer_q[part] <= sub_valid_i && 32'(sub_i.job.part) == part;
+        if (!part_reset_i[part]) reset_age_q[part] <= '0;
+        else if (reset_age_q[part] != 2'd3) reset_age_q[part] <= reset_age_q[part] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      draining[part] = reset_age_q[part] != '0
+          && (reset_age_q[part] < 2'd3 || !part_idle[part] || offer_q[part]);
+      if (draining[part]) assume (part_reset_i[part]);
+    end
+  end
+
+  always_comb begin
+    if (sub_valid_i) assume (kg_held_q[sub_i.job.part[1:0]] || part_reset_i[sub_i.job.part[1:0]]);
+    for (int part = 0; part < NumParts; part++) begin
+      if (kg_held_q[part]) assume (!kg_free_i[part]);
+    end
+  end
 
   // PROBES
   // Every internal name that the properties read is taken here, and nowhere else.
@@ -219,6 +290,25 @@ module sched_formal
   cost_t     [NumCores-1:0]               record_cost;
   cost_t     [NumCores-1:0]               record_used;
 
+  logic                                   go_reject;
+  logic                                   act_sub;
+  logic      [NumParts-1:0]               queue_pop;
+  logic      [NumParts-1:0]               kg_pop;
+  logic      [NumParts-1:0]               queue_head_valid;
+  job_t      [NumParts-1:0]               queue_head;
+  logic                                   charge_valid;
+  part_id_t                               charge_part;
+  cost_t                                  charge;
+
+  assign go_reject = dut.go_reject;
+  assign act_sub = dut.act_sub;
+  assign queue_pop = dut.queue_pop;
+  assign kg_pop = dut.kg_pop;
+  assign queue_head_valid = dut.queue_head_valid;
+  assign queue_head = dut.queue_head;
+  assign charge_valid = dut.charge_valid;
+  assign charge_part = dut.charge_part;
+  assign charge = dut.charge;
   assign go_head = dut.go_head;
   assign sub_valid = dut.sub_valid_q;
   assign sub_waiting = dut.sub_q;
@@ -313,6 +403,25 @@ module sched_formal
       second_half_elsewhere :
       assert (!(dispatch_valid != '0 && dispatch.half == HALF_SECOND
                 && record_first_core[dispatch.handover] == core_id_t'(dispatch_valid[1])));
+      request_handed_once :
+      assert (!kg_req_valid || (is_keygen(kg_req.opcode) && kg_req.part < NumParts
+                                && kg_free_i[kg_req.part[1:0]]
+                                && kg_pop == NumParts'(1) << kg_req.part
+                                && queue_head_valid[kg_req.part[1:0]]
+                                && kg_req == queue_head[kg_req.part[1:0]]
+                                && !((go_head || go_reject) && !act_sub
+                                     && act_part == kg_req.part[1:0])));
+      request_never_dispatched :
+      assert (dispatch_valid == '0 || dispatch.half == HALF_SECOND
+              || !is_keygen(dispatch.job.opcode));
+      sub_job_own_partition :
+      assert (!(go_head && act_sub) || (32'(dispatch.job.part) == 32'(act_part)
+                                        && (kg_held_q[act_part] || draining[act_part])));
+      charged_at_dispatch :
+      assert (!go_head || (charge_valid && charge_part == dispatch.job.part
+                           && charge == dispatch.job.cost));
+      request_handed : cover (kg_req_valid);
+      sub_job_after_request : cover (go_head && act_sub);
       second_half_run : cover (dispatch_valid != '0 && dispatch.half == HALF_SECOND);
       bound_reached : cover (wait_q[NumParts-1] == 4'(NumParts - 1));
       debt_reached : cover ($signed(deficit[0]) < 0);
@@ -335,6 +444,8 @@ module sched_formal
         assert (!sub_valid[part] || (32'(sub_waiting[part].job.part) == part && sub_allowed(
             sub_waiting[part]
         )));
+        waiting_sub_held :
+        assert (!sub_valid[part] || sub_waiting[part].finish || kg_held_q[part] || draining[part]);
         head_allowed :
         assert (!head_valid[part] || (32'(head[part].part) == part && allowed(head[part])));
       end
