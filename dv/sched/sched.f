@@ -13,4 +13,5 @@ rtl/shared/srg_sched_crt.sv
 rtl/shared/srg_sched_done.sv
 rtl/shared/srg_sched.sv
 rtl/shared/srg_guard.sv
+dv/sched/sched_props.sv
 dv/sched/tb_sched.sv

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 20
+cover: depth 26
 
 [engines]
 prove: smtbmc bitwuzla

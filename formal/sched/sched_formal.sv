@@ -414,9 +414,9 @@ module sched_formal
       request_never_dispatched :
       assert (dispatch_valid == '0 || dispatch.half == HALF_SECOND
               || !is_keygen(dispatch.job.opcode));
-      sub_job_own_partition :
-      assert (!(go_head && act_sub) || (32'(dispatch.job.part) == 32'(act_part)
-                                        && (kg_held_q[act_part] || draining[act_part])));
+      sub_job_own_partition : assert (!(go_head && act_sub) || 32'(dispatch.job.part) == 32'(act_part));
+      sub_job_of_handed_request :
+      assert (!(go_head && act_sub) || kg_held_q[act_part] || draining[act_part]);
       charged_at_dispatch :
       assert (!go_head || (charge_valid && charge_part == dispatch.job.part
                            && charge == dispatch.job.cost));

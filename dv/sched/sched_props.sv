@@ -1,0 +1,139 @@
+// Round-robin order, request hand-over and sub-job charge properties of srg_sched, bound into its testbench.
+module srg_sched_props
+  import srg_pkg::*;
+  import srg_keygen_pkg::*;
+  import srg_sched_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter type sub_t = kg_sub_t
+) (
+    input logic                                                   clk_i,
+    input logic                                                   rst_ni,
+    input logic      [CFG.num_partitions-1:0]                     part_reset_i,
+    input logic                                                   kg_req_valid_o,
+    input job_t                                                   kg_req_o,
+    input logic      [CFG.num_partitions-1:0]                     kg_free_i,
+    input logic      [CFG.num_partitions-1:0]                     kg_pop,
+    input logic                                                   sub_valid_i,
+    input logic                                                   sub_ready_o,
+    input sub_t                                                   sub_i,
+    input logic      [CFG.num_partitions-1:0]                     queue_head_valid,
+    input job_t      [CFG.num_partitions-1:0]                     queue_head,
+    input logic      [     CFG.num_cores-1:0]                     dispatch_valid_o,
+    input dispatch_t                                              dispatch_o,
+    input logic                                                   go_head,
+    input logic                                                   go_reject,
+    input logic                                                   act_sub,
+    input logic      [clog2_min1(CFG.num_partitions)-1:0]         act_part,
+    input act_e                                                   act,
+    input logic                                                   act_rr,
+    input logic      [CFG.num_partitions-1:0]                     act_rr_candidates,
+    input logic      [clog2_min1(CFG.num_partitions)-1:0]         rr_last,
+    input logic                                                   charge_valid,
+    input part_id_t                                               charge_part,
+    input cost_t                                                  charge
+);
+
+  localparam int unsigned NumParts = CFG.num_partitions;
+
+  // Written apart from the scheduler's own pick.
+  function automatic int unsigned ring_next(logic [NumParts-1:0] request, int unsigned last);
+    int unsigned pick = 0;
+    for (int offset = NumParts; offset >= 1; offset--) begin
+      int unsigned index = (last + offset) % NumParts;
+      if (request[index]) pick = index;
+    end
+    return pick;
+  endfunction
+
+  // CONTEXTS HOLDING A REQUEST
+  // Set at the hand-over and cleared when the context's finish record is taken or its partition
+  // is reset.
+  logic [NumParts-1:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        if (part_reset_i[part]
+            || (sub_valid_i && sub_ready_o && sub_i.finish && 32'(sub_i.job.part) == part)) begin
+          held_q[part] <= 1'b0;
+        end else if (kg_req_valid_o && 32'(kg_req_o.part) == part) begin
+          held_q[part] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  rr_pick_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    act == ACT_HEAD && act_rr |->
+      act_rr_candidates[act_part] && 32'(act_part) == ring_next(act_rr_candidates, 32'(rr_last)))
+  else $error("round robin did not pick the first candidate after partition %0d", rr_last);
+
+  request_handed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kg_req_valid_o |->
+      is_keygen(kg_req_o.opcode) && 32'(kg_req_o.part) < NumParts && kg_free_i[kg_req_o.part]
+      && kg_pop == NumParts'(1) << kg_req_o.part && queue_head_valid[kg_req_o.part]
+      && kg_req_o == queue_head[kg_req_o.part]
+      && !((go_head || go_reject) && !act_sub && 32'(act_part) == 32'(kg_req_o.part)))
+  else $error("generation request of partition %0d not handed over once", kg_req_o.part);
+
+  request_never_dispatched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dispatch_valid_o != '0 && dispatch_o.half != HALF_SECOND |-> !is_keygen(dispatch_o.job.opcode))
+  else $error("generation request dispatched to a core");
+
+  sub_job_own_partition :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go_head && act_sub |-> 32'(dispatch_o.job.part) == 32'(act_part))
+  else $error("sub-job of partition %0d dispatched for another", dispatch_o.job.part);
+
+  // The unit testbench also opens requests of its own, without a hand-over, so a sub-job of a
+  // context that holds no handed request is counted here and not refused.
+  sub_job_of_handed_request :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go_head && act_sub && held_q[act_part]);
+
+  charged_at_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go_head |-> charge_valid && charge_part == dispatch_o.job.part
+                && charge == dispatch_o.job.cost)
+  else $error("dispatch of partition %0d charged otherwise", dispatch_o.job.part);
+
+  request_handed : cover property (@(posedge clk_i) disable iff (!rst_ni) kg_req_valid_o);
+
+endmodule
+
+bind srg_sched srg_sched_props #(
+    .CFG  (CFG),
+    .sub_t(sub_t)
+) u_props (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .part_reset_i     (part_reset_i),
+    .kg_req_valid_o   (kg_req_valid_o),
+    .kg_req_o         (kg_req_o),
+    .kg_free_i        (kg_free_i),
+    .kg_pop           (kg_pop),
+    .sub_valid_i      (sub_valid_i),
+    .sub_ready_o      (sub_ready_o),
+    .sub_i            (sub_i),
+    .queue_head_valid (queue_head_valid),
+    .queue_head       (queue_head),
+    .dispatch_valid_o (dispatch_valid_o),
+    .dispatch_o       (dispatch_o),
+    .go_head          (go_head),
+    .go_reject        (go_reject),
+    .act_sub          (act_sub),
+    .act_part         (act_part_q),
+    .act              (u_pick.act_q),
+    .act_rr           (u_pick.act_rr_q),
+    .act_rr_candidates(u_pick.act_rr_candidates_q),
+    .rr_last          (u_pick.rr_last_q),
+    .charge_valid     (charge_valid),
+    .charge_part      (charge_part),
+    .charge           (charge)
+);
