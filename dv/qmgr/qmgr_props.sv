@@ -31,7 +31,44 @@ module srg_qmgr_props
     input logic                                                      m_axi_arvalid_o,
     input logic                                                      m_axi_arready_i,
     input logic        [        AXI_ADDR_W-1:0]                      m_axi_araddr_o,
-    input logic        [                   7:0]                      m_axi_arlen_o
+    input logic        [                   7:0]                      m_axi_arlen_o,
+
+    // job table and the blocks that hold its jobs
+    input logic                                                      job_valid_o,
+    input logic                                                      job_ready_i,
+    input job_t                                                      job_o,
+    input logic                                                      result_valid_i,
+    input logic                                                      result_ready_o,
+    input result_t                                                   result_i,
+    input logic        [CFG.num_partitions-1:0]                      part_idle_o,
+    input job_state_e  [CFG.num_partitions-1:0][      JOB_SLOTS-1:0] state_q,
+    input job_move_t                                                 check_done,
+    input retire_t                                                   retire,
+    input logic        [                   2:0]                      validate_state,
+    input part_id_t                                                  validate_part,
+    input job_idx_t                                                  validate_job,
+    input logic                                                      offer_load,
+    input part_id_t                                                  offer_part,
+    input job_idx_t                                                  offer_job,
+    input logic                                                      offer_valid,
+    input job_t                                                      offer_held,
+    input logic        [                   3:0]                      entry_valid,
+    input logic        [                   3:0]                      entry_dropped,
+    input part_id_t    [                   3:0]                      entry_part,
+    input job_idx_t    [                   3:0]                      entry_job,
+    input logic        [                   3:0][2:0]                 entry_issued,
+    input logic        [                   3:0][2:0]                 entry_done,
+    input logic        [                   3:0]                      entry_cpl_sent,
+    input logic        [                   3:0]                      entry_cpl_bus,
+    input logic        [                   3:0]                      entry_cpl_done,
+    input logic        [                   3:0]                      entry_data_done,
+    input srg_qmgr_writer_pkg::writer_cmd_t [1:0]                    command,
+    input logic        [                   1:0]                      command_count,
+    input logic        [                   1:0]                      engine_state,
+    input srg_qmgr_writer_pkg::writer_cmd_t                          engine_command,
+    input logic        [                   3:0][2:0]                 response,
+    input logic        [                   2:0]                      response_count,
+    input logic        [                   1:0]                      response_head
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
@@ -57,9 +94,14 @@ module srg_qmgr_props
 
   // COUNTS
   // A descriptor is accepted when SQ_HEAD moves past it. Its completion is a record on the ring
-  // (CQ_TAIL event) or a push to the overflow FIFO.
-  count_t    [NumParts-1:0] accepted_q;
-  count_t    [NumParts-1:0] completed_q;
+  // (CQ_TAIL event) or a push to the overflow FIFO. The open count is accepted less completed.
+  // A ring event follows its retirement by a cycle and an overflow push does not, so both can
+  // come in one cycle and both are counted.
+  typedef logic signed [16:0] open_t;
+
+  open_t     [NumParts-1:0] open_q;
+  open_t     [NumParts-1:0] open_count;
+  logic      [NumParts-1:0] overflowed;
   ring_idx_t [NumParts-1:0] sq_head_q;
   logic      [NumParts-1:0] reset_q;
   logic      [NumParts-1:0] accepted;
@@ -75,15 +117,17 @@ module srg_qmgr_props
     inflight_total = '0;
     for (int p = 0; p < NumParts; p++) begin
       accepted[p] = ring_state_o[p].sq_head != sq_head_q[p];
-      completed[p] = ring_event_o[p].completion || (ovf_fire && ovf_push_o.part == part_id_t'(p));
+      overflowed[p] = ovf_fire && ovf_push_o.part == part_id_t'(p);
+      completed[p] = ring_event_o[p].completion || overflowed[p];
+      open_count[p] = open_q[p] + open_t'(accepted[p]) - open_t'(ring_event_o[p].completion)
+          - open_t'(overflowed[p]);
       inflight_total = inflight_total + 5'(part_inflight_o[p]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q <= '0;
-      completed_q <= '0;
+      open_q <= '0;
       sq_head_q <= '0;
       reset_q <= '0;
       aw_count_q <= '0;
@@ -94,13 +138,7 @@ module srg_qmgr_props
       b_count_q <= b_count_q + count_t'(m_axi_bvalid_i && m_axi_bready_o);
       for (int p = 0; p < NumParts; p++) begin
         sq_head_q[p] <= ring_state_o[p].sq_head;
-        if (part_reset_i[p]) begin
-          accepted_q[p]  <= '0;
-          completed_q[p] <= '0;
-        end else begin
-          accepted_q[p]  <= accepted_q[p] + count_t'(accepted[p]);
-          completed_q[p] <= completed_q[p] + count_t'(completed[p]);
-        end
+        open_q[p] <= part_reset_i[p] ? '0 : open_count[p];
       end
     end
   end
@@ -114,13 +152,15 @@ module srg_qmgr_props
                              + (axi_addr_t'(ring_state_o[p].cq_tail) << 4);
 
     no_completion_without_descriptor :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || part_reset_i[p])
-      completed_q[p] + count_t'(completed[p]) <= accepted_q[p] + count_t'(accepted[p]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni || part_reset_i[p]) open_count[p] >= 0);
 
     no_job_lost :
     assert property (@(posedge clk_i) disable iff (!rst_ni || part_reset_i[p])
-      accepted_q[p] + count_t'(accepted[p]) - completed_q[p] - count_t'(completed[p])
-        <= count_t'(part_inflight_o[p]));
+      open_count[p] <= open_t'(part_inflight_o[p]));
+
+    quota_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || part_reset_i[p])
+      5'(part_inflight_o[p]) + 5'(ovf_count_i[p]) <= 5'(part_cfg_i[p].quota));
 
     fetch_within_quota :
     assert property (@(posedge clk_i) disable iff (!rst_ni || part_reset_i[p])
@@ -220,6 +260,180 @@ module srg_qmgr_props
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     m_axi_awvalid_o && m_axi_awready_i && m_axi_awlen_o == 8'(MAX_BURST_BEATS - 1));
 
+  // JOB TABLE
+  // One owed bit per job table entry, set when its descriptor is accepted and cleared by its
+  // completion. A completion finds its bit set, and an acceptance finds it clear.
+  logic [NumParts-1:0][JOB_SLOTS-1:0] owed_q;
+  logic [NumParts-1:0][JOB_SLOTS-1:0] running_q;
+  logic [NumParts-1:0][          1:0] reset_age_q;
+  logic [NumParts-1:0]                draining;
+  logic                               retire_counted;
+
+  assign retire_counted = retire.valid && retire.kind != RETIRE_DROP;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      running_q <= '0;
+      reset_age_q <= '0;
+    end else begin
+      if (check_done.valid) owed_q[check_done.part][check_done.job] <= 1'b1;
+      if (retire_counted) owed_q[retire.part][retire.job] <= 1'b0;
+      if (job_valid_o && job_ready_i) running_q[job_o.part][job_idx_t'(job_o.job_id)] <= 1'b1;
+      if (result_valid_i && result_ready_o) begin
+        running_q[result_i.part][job_idx_t'(result_i.job_id)] <= 1'b0;
+      end
+      for (int p = 0; p < NumParts; p++) begin
+        if (part_reset_i[p]) begin
+          owed_q[p] <= '0;
+          running_q[p] <= '0;
+        end
+        if (!part_reset_i[p]) reset_age_q[p] <= '0;
+        else if (reset_age_q[p] != 2'd3) reset_age_q[p] <= reset_age_q[p] + 1'b1;
+      end
+    end
+  end
+
+  // A partition that the register file still holds in reset.
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      draining[p] = reset_age_q[p] != '0 && (reset_age_q[p] < 2'd3 || !part_idle_o[p]);
+    end
+  end
+
+  function automatic logic accepted_state(job_state_e state);
+    return state inside {JOB_STAGE, JOB_READ, JOB_READY, JOB_RUN, JOB_ZERO, JOB_END, JOB_WRITE};
+  endfunction
+
+  // Bursts of the writer's command queue, address stage and response FIFO that belong to one
+  // entry, data bursts or records.
+  function automatic int unsigned bursts_of(int unsigned index, logic cpl);
+    int unsigned count = 0;
+    for (int k = 0; k < 2; k++) begin
+      if (k < command_count && command[k].idx == 2'(index) && command[k].cpl == cpl) count++;
+    end
+    if (engine_state == 2'd1 && engine_command.idx == 2'(index) && engine_command.cpl == cpl) begin
+      count++;
+    end
+    for (int m = 0; m < 4; m++) begin
+      if (m < response_count && response[2'(response_head + 2'(m))] == {cpl, 2'(index)}) count++;
+    end
+    return count;
+  endfunction
+
+  once_per_descriptor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_counted |-> owed_q[retire.part][retire.job]);
+
+  accepted_into_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done.valid |-> !owed_q[check_done.part][check_done.job]);
+
+  // INVARIANTS
+  // The proof needs these to hold its induction. They are checked here as well.
+  for (genvar p = 0; p < NumParts; p++) begin : g_table
+    for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
+      owed_when_accepted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owed_q[p][j] == accepted_state(state_q[p][j]));
+
+      slot_state_known :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) state_q[p][j] <= JOB_WRITE);
+
+      running_known :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        running_q[p][j] |-> state_q[p][j] == JOB_RUN);
+    end
+
+    open_is_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || part_reset_i[p] || reset_q[p])
+      open_count[p] == open_t'($countones(owed_q[p])) - open_t'(overflowed[p]));
+
+    reset_clears :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_q[p] |-> open_q[p] == 0 && ring_state_o[p].sq_head == '0
+                     && !ring_event_o[p].completion && owed_q[p] == '0);
+
+    idle_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_idle_o[p] && reset_age_q[p] == 2'd3 |->
+        !(offer_load && offer_part == part_id_t'(p))
+        && !(offer_valid && offer_held.part == part_id_t'(p))
+        && !(validate_state != '0 && validate_part == part_id_t'(p))
+        && !(entry_valid[0] && entry_part[0] == part_id_t'(p))
+        && !(entry_valid[1] && entry_part[1] == part_id_t'(p))
+        && !(entry_valid[2] && entry_part[2] == part_id_t'(p))
+        && !(entry_valid[3] && entry_part[3] == part_id_t'(p)));
+  end
+
+  validate_holds_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    validate_state != '0 |-> validate_state <= 3'd6
+      && (state_q[validate_part][validate_job] == JOB_CHECK || reset_age_q[validate_part] == 2'd1));
+
+  offer_loads_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_load && !draining[offer_part] |->
+      state_q[offer_part][offer_job] == JOB_RUN && !running_q[offer_part][offer_job]);
+
+  offer_holds_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_valid && !draining[offer_held.part] |->
+      state_q[offer_held.part][job_idx_t'(offer_held.job_id)] == JOB_RUN
+      && !running_q[offer_held.part][job_idx_t'(offer_held.job_id)]
+      && !(offer_load && offer_part == offer_held.part
+           && offer_job == job_idx_t'(offer_held.job_id)));
+
+  writer_queues_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    command_count <= 2'd2 && engine_state <= 2'd2 && response_count <= 3'd4
+      && (engine_state != 2'd1 || response_count < 3'd4)
+      && m_axi_awvalid_o == (engine_state == 2'd1)
+      && aw_count_q - b_count_q == count_t'(response_count));
+
+  command_part :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (command_count < 2'd1 || (entry_valid[command[0].idx]
+                              && entry_part[command[0].idx] == command[0].part))
+      && (command_count < 2'd2 || (entry_valid[command[1].idx]
+                                   && entry_part[command[1].idx] == command[1].part)));
+
+  for (genvar i = 0; i < 4; i++) begin : g_entry
+    logic        cpl_wait;
+    int unsigned data_bursts;  // counted here so that the assertion samples them
+    int unsigned record_bursts;
+
+    assign cpl_wait = entry_cpl_sent[i] && entry_cpl_bus[i] && !entry_cpl_done[i];
+    always_comb begin
+      data_bursts   = bursts_of(i, 1'b0);
+      record_bursts = bursts_of(i, 1'b1);
+    end
+
+    entry_holds_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid[i] && !draining[entry_part[i]] |->
+        state_q[entry_part[i]][entry_job[i]] == JOB_WRITE && !entry_dropped[i]);
+
+    entry_bursts_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid[i] ? entry_issued[i] - entry_done[i] == 3'(data_bursts)
+                       && record_bursts == 32'(cpl_wait)
+                     : data_bursts == 0 && record_bursts == 0);
+
+    record_after_bursts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid[i] |->
+        (!entry_cpl_sent[i] || (entry_data_done[i] && entry_issued[i] == entry_done[i]))
+        && (!entry_cpl_done[i] || entry_cpl_sent[i]));
+
+    for (genvar k = i + 1; k < 4; k++) begin : g_pair
+      entries_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid[i] && entry_valid[k] |->
+          entry_part[i] != entry_part[k] || entry_job[i] != entry_job[k]);
+    end
+  end
+
 endmodule
 
 bind srg_qmgr srg_qmgr_props #(
@@ -251,5 +465,90 @@ bind srg_qmgr srg_qmgr_props #(
     .m_axi_arvalid_o (m_axi_arvalid_o),
     .m_axi_arready_i (m_axi_arready_i),
     .m_axi_araddr_o  (m_axi_araddr_o),
-    .m_axi_arlen_o   (m_axi_arlen_o)
+    .m_axi_arlen_o   (m_axi_arlen_o),
+    .job_valid_o     (job_valid_o),
+    .job_ready_i     (job_ready_i),
+    .job_o           (job_o),
+    .result_valid_i  (result_valid_i),
+    .result_ready_o  (result_ready_o),
+    .result_i        (result_i),
+    .part_idle_o     (part_idle_o),
+    .state_q         (state_q),
+    .check_done      (check_done),
+    .retire          (retire),
+    .validate_state  (u_validate.state_q),
+    .validate_part   (u_validate.part_q),
+    .validate_job    (u_validate.job_q),
+    .offer_load      (u_offer.offer_load_q),
+    .offer_part      (u_offer.offer_part_q),
+    .offer_job       (u_offer.offer_job_q),
+    .offer_valid     (u_offer.job_valid_q),
+    .offer_held      (u_offer.job_q),
+    .entry_valid     ({
+      u_writer.entry_q[3].valid,
+      u_writer.entry_q[2].valid,
+      u_writer.entry_q[1].valid,
+      u_writer.entry_q[0].valid
+    }),
+    .entry_dropped   ({
+      u_writer.entry_q[3].dropped,
+      u_writer.entry_q[2].dropped,
+      u_writer.entry_q[1].dropped,
+      u_writer.entry_q[0].dropped
+    }),
+    .entry_part      ({
+      u_writer.entry_q[3].part,
+      u_writer.entry_q[2].part,
+      u_writer.entry_q[1].part,
+      u_writer.entry_q[0].part
+    }),
+    .entry_job       ({
+      u_writer.entry_q[3].job,
+      u_writer.entry_q[2].job,
+      u_writer.entry_q[1].job,
+      u_writer.entry_q[0].job
+    }),
+    .entry_issued    ({
+      u_writer.entry_q[3].issued,
+      u_writer.entry_q[2].issued,
+      u_writer.entry_q[1].issued,
+      u_writer.entry_q[0].issued
+    }),
+    .entry_done      ({
+      u_writer.entry_q[3].done,
+      u_writer.entry_q[2].done,
+      u_writer.entry_q[1].done,
+      u_writer.entry_q[0].done
+    }),
+    .entry_cpl_sent  ({
+      u_writer.entry_q[3].cpl_sent,
+      u_writer.entry_q[2].cpl_sent,
+      u_writer.entry_q[1].cpl_sent,
+      u_writer.entry_q[0].cpl_sent
+    }),
+    .entry_cpl_bus   ({
+      u_writer.entry_q[3].cpl_bus,
+      u_writer.entry_q[2].cpl_bus,
+      u_writer.entry_q[1].cpl_bus,
+      u_writer.entry_q[0].cpl_bus
+    }),
+    .entry_cpl_done  ({
+      u_writer.entry_q[3].cpl_done,
+      u_writer.entry_q[2].cpl_done,
+      u_writer.entry_q[1].cpl_done,
+      u_writer.entry_q[0].cpl_done
+    }),
+    .entry_data_done ({
+      u_writer.entry_q[3].data_done,
+      u_writer.entry_q[2].data_done,
+      u_writer.entry_q[1].data_done,
+      u_writer.entry_q[0].data_done
+    }),
+    .command         (u_writer.u_burst.cmd_q),
+    .command_count   (u_writer.u_burst.cmd_count_q),
+    .engine_state    (u_writer.u_burst.engine_q),
+    .engine_command  (u_writer.u_burst.cur_q),
+    .response        (u_writer.u_burst.bfifo_q),
+    .response_count  (u_writer.u_burst.bcount_q),
+    .response_head   (u_writer.u_burst.bhead_q)
 );
