@@ -176,11 +176,16 @@ fails once all tasks have run if any task failed, was left undecided or ran past
 ``make formal-keystore`` run one unit, and every task adds its line to ``times.txt`` in the
 unit's build folder.
 
-The queue manager's and the key store's properties are also written as concurrent SVA in a
-checker module that is bound into the unit's testbench (``dv/qmgr/qmgr_props.sv`` and
-``dv/keystore/keystore_props.sv``), so ``make test`` checks them on every simulated cycle and the
-checker's cover points count towards coverage. The scheduler's properties are in the assertion
-sections of its own modules, apart from ``rr_pick_first``, which only the proof checks.
+Every proved property is also written as concurrent SVA that runs in the unit's testbench, so
+``make test`` checks it on every simulated cycle and the cover points count towards coverage. The
+queue manager, the key store and the scheduler each have a checker module bound into their
+testbench (``dv/qmgr/qmgr_props.sv``, ``dv/keystore/keystore_props.sv`` and
+``dv/sched/sched_props.sv``). The queue manager's checker also carries the invariants of its
+induction. The scheduler's checker holds the round-robin order and the properties of the request
+hand-over, and its other properties are in the assertion sections of its own modules. The unit
+testbench of the scheduler opens key-generation requests of its own without a hand-over, so
+there the checker counts a sub-job of a handed request as a cover point
+(``sub_job_of_handed_request``) rather than refusing the others.
 
 .. list-table::
    :header-rows: 1
@@ -191,17 +196,21 @@ sections of its own modules, apart from ``rr_pick_first``, which only the proof 
      - Kind
      - Properties
    * - ``sched`` prove
-     - 2 cores, 3 partitions, job costs 2 to 15, key-generation sub-jobs but no requests
+     - 2 cores, 3 partitions, job costs 2 to 15, key-generation requests and their sub-jobs
      - unbounded, k-induction at depth 8
      - deficits stay between minus one largest cost and the quantum, round robin passes over a
        waiting partition at most twice and picks the first candidate after its last pick in ring
        order, dispatch on phase 0 only, one dispatch a cycle, a CRT second half never on the core
-       of its first half
+       of its first half, a generation request goes from the head of its own queue to its
+       partition's free context and is popped in that cycle by the hand-over alone
+       (``request_handed_once``), no request is dispatched to a core, a sub-job is dispatched
+       for its own partition and only while its context holds a handed request, and every
+       dispatch charges its partition the job's cost (``charged_at_dispatch``)
    * - ``sched`` cover
      - as ``prove``
-     - cover, depth 20
-     - a partition in debt, a sub-job run on a core, a second half dispatched, a partition passed
-       over twice
+     - cover, depth 28
+     - a partition in debt, a request handed over, a sub-job of a handed request dispatched, a
+       sub-job run on a core, a second half dispatched, a partition passed over twice
    * - ``qmgr`` local
      - 1 core, 2 partitions, 1 window, rings of 2 or 4 entries, quota 1 or 2
      - unbounded, PDR
@@ -209,25 +218,27 @@ sections of its own modules, apart from ``rr_pick_first``, which only the proof 
        read and write addresses held until ready, read bursts of at most 16 beats, and read and
        write bursts inside one 4 KiB page
    * - ``qmgr`` once
-     - as ``local``
-     - bounded, depth 33
-     - per partition, completions (ring records and overflow pushes) never outnumber accepted
-       descriptors (``SQ_HEAD`` steps), accepted less completed never exceeds the jobs in flight,
-       jobs in flight plus overflow records stay within the quota, ``SQ_HEAD`` steps by one, no
-       completion after a partition reset, AXI address held until ready, bursts of at most 16
-       beats inside one 4 KiB page
+     - 1 core, 2 partitions, 4 windows, rings of 2 or 4 entries, quota 1 or 2
+     - unbounded, k-induction at depth 2
+     - per job table entry, a completion finds its descriptor accepted and not yet completed
+       (``once_per_descriptor``) and an acceptance finds the entry owed nothing
+       (``accepted_into_free_entry``), and per partition, completions (ring records and overflow
+       pushes) never outnumber accepted descriptors (``SQ_HEAD`` steps), accepted less completed
+       never exceeds the jobs in flight, jobs in flight plus overflow records stay within the
+       quota, ``SQ_HEAD`` steps by one, and no completion follows a partition reset
    * - ``qmgr`` order
-     - as above, one partition active, quota 1
+     - as ``local``, one partition active, quota 1
      - bounded, depth 26
-     - the above, every read and write burst lies whole in the window of the active partition
+     - the counting properties of ``once``, the properties of ``local``, write bursts of at most
+       16 beats, every read and write burst lies whole in the window of the active partition
        with the matching permission, and a ring record is issued only when every earlier write
        burst has its response
    * - ``qmgr`` reach
-     - as ``once``
+     - as ``local``
      - bounded, depth 33, expects a trace
      - a completion record reaches the ring
    * - ``qmgr`` cover
-     - as ``once``
+     - as ``local``
      - cover, depth 24
      - a descriptor is accepted, and a completion reaches the overflow FIFO
    * - ``keystore`` own
@@ -327,9 +338,15 @@ The harnesses keep to these rules of the environment:
   The memory answers every read ID and write burst once, in any order across read IDs.
 - Windows, ring bases and sizes, enables and quotas are held for the whole run.
 - Staged jobs reach the scheduler as RSA modular exponentiations or CRT signatures of cost 2 to
-  15 with at most two entropy words. Key generation offers its own sub-jobs and finish records of
-  the same range at any time, and sends no generation request. A stub core ends its job whenever
-  the solver chooses, within the cycles it was charged (half the cost for each CRT half).
+  15 with at most two entropy words, or as key-generation requests of no cost and no entropy
+  words, as the queue manager's cost unit gives them. A context of the key generator reports
+  itself free at any time it holds no request. It holds one from the hand-over until its finish
+  record is taken, and offers sub-jobs and finish records of the same range only while it holds
+  one or its partition is in reset. A stub core ends its job whenever the solver chooses, within
+  the cycles it was charged (half the cost for each CRT half).
+- In the scheduler's harness, a partition reset lasts two cycles at least and then until the
+  scheduler reports the partition idle and the key generator has no offer of it left, because
+  the key generator keeps an offer across a reset.
 - The scheduler's job RAM is replaced by a model that returns, on every read, any allowed job of
   the partition whose queue is read. The queue manager's descriptor and staging RAMs return any
   word, as host memory does, and its other RAMs keep their contents.
@@ -350,6 +367,24 @@ proof checks them as well:
 - The frame phase and the round-robin pointer are in range, and a partition's pass count plus its
   ring distance from the last round-robin pick never exceeds the number of partitions.
 
+The queue manager's induction rests on these invariants, asserted and proved with it:
+
+- A job table entry is owed a completion exactly while it is past validation (states
+  ``JOB_STAGE`` to ``JOB_WRITE``), and the open count of a partition (accepted less completed)
+  equals its owed entries less a record that leaves for the overflow FIFO in that cycle. A ring
+  event follows its retirement by a cycle and an overflow push does not, so the two can come in
+  one cycle and both are counted.
+- The validator holds an entry in ``JOB_CHECK``, the hand-off to the scheduler holds entries in
+  ``JOB_RUN`` that the scheduler has not taken, and a job the scheduler holds is in ``JOB_RUN``.
+- Every valid writer entry holds an entry in ``JOB_WRITE`` and is not marked dropped, and no two
+  valid writer entries name the same job. The bursts of the command queue, the address stage
+  and the response FIFO each belong to a valid writer entry and are counted in it (issued less
+  answered data bursts, and one record burst while the record waits for its response), a queued
+  command names its entry's partition, and a record is sent only after every data burst of its
+  entry has been answered.
+- A partition that the reset assumption still holds in reset is exempt from the above, and one
+  whose reset may end has nothing left in the validator, the hand-off or the writer.
+
 The harness reads the scheduler's internal state through one block of probes (``PROBES`` in
 ``formal/sched/sched_formal.sv``), so a move of these registers into another module changes only
 that block. The job RAM model relies on the queue's RAM address, partition above slot, with
@@ -360,18 +395,28 @@ We note these limits:
 - The AXI ports do not name a burst's partition. The window property is therefore proved with
   one partition active, and in simulation the checker only requires that each burst lies in some
   window with the matching permission.
-- The queue manager's first completion record on the ring is an error record, reached at step 32
-  (``reach``). The ``once`` task runs to depth 33, so its properties are checked over traces with
-  one ring record, overflow records (first at step 23) and partition resets, but not over a job
-  that runs on a core and writes result data, which takes longer than 40 cycles. Under load each
-  step past 30 adds about a minute. The ``order`` task runs to depth 26, which takes in the
-  record's write burst (step 24) and its write-order check. Simulation checks all of these
-  properties on every burst and record of the unit test.
-- PDR does not close ``aw_burst_length`` within minutes, nor the counting properties, so these
-  stay bounded.
-- The queue manager's proofs use one AXI window per partition, where the shipped builds have four.
-- The scheduler's proofs cover two cores and three partitions with small costs, and key
-  generation sends no request. They say nothing of the request hand-over to the key generator.
+- The ``once`` task is an induction, so its properties hold in every reachable state, jobs that
+  stage operands, run on a core and write result data included. The ``order`` task runs to depth
+  26, which takes in a ring record's write burst (step 24) and its write-order check but no job
+  that runs on a core, and the first completion record on the ring, an error record, comes at
+  step 32 (``reach``). Under load each step past 30 adds about a minute. Simulation checks all of
+  these properties on every burst and record of the unit test.
+- PDR does not close ``aw_burst_length`` within minutes, and the induction of ``once`` does not
+  close it with the writer's invariants either, so it is checked only to the depth of ``order``.
+- The ``once`` task uses the builds' four windows per partition. The ``local``, ``order``,
+  ``reach`` and ``cover`` tasks use one, which keeps their run times within the limit.
+- No bounded-liveness property of the queue manager is proved. The harness holds one
+  (``completes_in_bound``: with every neighbour answering within ``PATIENCE`` cycles, the owed
+  completion of a job table entry comes within ``SERVICE_BOUND`` cycles of its acceptance), run
+  by ``make formal-qmgr-bound`` and not by ``make formal``. Its bounded check reached depth 31 in
+  four minutes under load, short of any job that stages operands and writes result data, whose
+  acceptance alone takes about 20 steps.
+- The scheduler's proofs cover two cores and three partitions with small costs. The key
+  generator is a model of one context per partition, not the unit itself.
+- The scheduler hands a request over and rejects a head for the entropy latch independently. A
+  request that asked for entropy words could be rejected in the cycle it is handed over, and the
+  proof found such a trace before the harness kept requests to what the queue manager's cost unit
+  gives them (no entropy words). No assertion in the scheduler states this reliance.
 - A zeroization of one slot takes a write pass and a read-back pass of eight words each on the
   shared phase, about 90 cycles on the real frame. The ``zero`` task lets the solver pick the
   frame phase of every cycle, of which the real frame is one choice, so the shared phase can come

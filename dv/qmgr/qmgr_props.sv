@@ -34,41 +34,41 @@ module srg_qmgr_props
     input logic        [                   7:0]                      m_axi_arlen_o,
 
     // job table and the blocks that hold its jobs
-    input logic                                                      job_valid_o,
-    input logic                                                      job_ready_i,
-    input job_t                                                      job_o,
-    input logic                                                      result_valid_i,
-    input logic                                                      result_ready_o,
-    input result_t                                                   result_i,
-    input logic        [CFG.num_partitions-1:0]                      part_idle_o,
-    input job_state_e  [CFG.num_partitions-1:0][      JOB_SLOTS-1:0] state_q,
-    input job_move_t                                                 check_done,
-    input retire_t                                                   retire,
-    input logic        [                   2:0]                      validate_state,
-    input part_id_t                                                  validate_part,
-    input job_idx_t                                                  validate_job,
-    input logic                                                      offer_load,
-    input part_id_t                                                  offer_part,
-    input job_idx_t                                                  offer_job,
-    input logic                                                      offer_valid,
-    input job_t                                                      offer_held,
-    input logic        [                   3:0]                      entry_valid,
-    input logic        [                   3:0]                      entry_dropped,
-    input part_id_t    [                   3:0]                      entry_part,
-    input job_idx_t    [                   3:0]                      entry_job,
-    input logic        [                   3:0][2:0]                 entry_issued,
-    input logic        [                   3:0][2:0]                 entry_done,
-    input logic        [                   3:0]                      entry_cpl_sent,
-    input logic        [                   3:0]                      entry_cpl_bus,
-    input logic        [                   3:0]                      entry_cpl_done,
-    input logic        [                   3:0]                      entry_data_done,
-    input srg_qmgr_writer_pkg::writer_cmd_t [1:0]                    command,
-    input logic        [                   1:0]                      command_count,
-    input logic        [                   1:0]                      engine_state,
-    input srg_qmgr_writer_pkg::writer_cmd_t                          engine_command,
-    input logic        [                   3:0][2:0]                 response,
-    input logic        [                   2:0]                      response_count,
-    input logic        [                   1:0]                      response_head
+    input logic                                                                     job_valid_o,
+    input logic                                                                     job_ready_i,
+    input job_t                                                                     job_o,
+    input logic                                                                     result_valid_i,
+    input logic                                                                     result_ready_o,
+    input result_t                                                                  result_i,
+    input logic                             [CFG.num_partitions-1:0]                part_idle_o,
+    input job_state_e                       [CFG.num_partitions-1:0][JOB_SLOTS-1:0] state_q,
+    input job_move_t                                                                check_done,
+    input retire_t                                                                  retire,
+    input logic                             [                   2:0]                validate_state,
+    input part_id_t                                                                 validate_part,
+    input job_idx_t                                                                 validate_job,
+    input logic                                                                     offer_load,
+    input part_id_t                                                                 offer_part,
+    input job_idx_t                                                                 offer_job,
+    input logic                                                                     offer_valid,
+    input job_t                                                                     offer_held,
+    input logic                             [                   3:0]                entry_valid,
+    input logic                             [                   3:0]                entry_dropped,
+    input part_id_t                         [                   3:0]                entry_part,
+    input job_idx_t                         [                   3:0]                entry_job,
+    input logic                             [                   3:0][          2:0] entry_issued,
+    input logic                             [                   3:0][          2:0] entry_done,
+    input logic                             [                   3:0]                entry_cpl_sent,
+    input logic                             [                   3:0]                entry_cpl_bus,
+    input logic                             [                   3:0]                entry_cpl_done,
+    input logic                             [                   3:0]                entry_data_done,
+    input srg_qmgr_writer_pkg::writer_cmd_t [                   1:0]                command,
+    input logic                             [                   1:0]                command_count,
+    input logic                             [                   1:0]                engine_state,
+    input srg_qmgr_writer_pkg::writer_cmd_t                                         engine_command,
+    input logic                             [                   3:0][          2:0] response,
+    input logic                             [                   2:0]                response_count,
+    input logic                             [                   1:0]                response_head
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
@@ -316,7 +316,7 @@ module srg_qmgr_props
       count++;
     end
     for (int m = 0; m < 4; m++) begin
-      if (m < response_count && response[2'(response_head + 2'(m))] == {cpl, 2'(index)}) count++;
+      if (m < response_count && response[2'(response_head+2'(m))] == {cpl, 2'(index)}) count++;
     end
     return count;
   endfunction
@@ -334,8 +334,9 @@ module srg_qmgr_props
   for (genvar p = 0; p < NumParts; p++) begin : g_table
     for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
       owed_when_accepted :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        owed_q[p][j] == accepted_state(state_q[p][j]));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[p][j] == accepted_state(
+          state_q[p][j]
+      ));
 
       slot_state_known :
       assert property (@(posedge clk_i) disable iff (!rst_ni) state_q[p][j] <= JOB_WRITE);
@@ -347,7 +348,9 @@ module srg_qmgr_props
 
     open_is_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni || part_reset_i[p] || reset_q[p])
-      open_count[p] == open_t'($countones(owed_q[p])) - open_t'(overflowed[p]));
+      open_count[p] == open_t'($countones(
+        owed_q[p]
+    )) - open_t'(overflowed[p]));
 
     reset_clears :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -439,116 +442,116 @@ endmodule
 bind srg_qmgr srg_qmgr_props #(
     .CFG(CFG)
 ) u_props (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .windows_i       (windows_i),
-    .part_cfg_i      (part_cfg_i),
-    .ring_cfg_i      (ring_cfg_i),
-    .resume_i        (resume_i),
-    .part_reset_i    (part_reset_i),
-    .ovf_count_i     (ovf_count_i),
-    .ring_state_o    (ring_state_o),
-    .ring_event_o    (ring_event_o),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .windows_i(windows_i),
+    .part_cfg_i(part_cfg_i),
+    .ring_cfg_i(ring_cfg_i),
+    .resume_i(resume_i),
+    .part_reset_i(part_reset_i),
+    .ovf_count_i(ovf_count_i),
+    .ring_state_o(ring_state_o),
+    .ring_event_o(ring_event_o),
     .ovf_push_valid_o(ovf_push_valid_o),
     .ovf_push_ready_i(ovf_push_ready_i),
-    .ovf_push_o      (ovf_push_o),
-    .part_inflight_o (part_inflight_o),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
-    .m_axi_awready_i (m_axi_awready_i),
-    .m_axi_awaddr_o  (m_axi_awaddr_o),
-    .m_axi_awlen_o   (m_axi_awlen_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
-    .m_axi_wready_i  (m_axi_wready_i),
-    .m_axi_wlast_o   (m_axi_wlast_o),
-    .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
-    .m_axi_arvalid_o (m_axi_arvalid_o),
-    .m_axi_arready_i (m_axi_arready_i),
-    .m_axi_araddr_o  (m_axi_araddr_o),
-    .m_axi_arlen_o   (m_axi_arlen_o),
-    .job_valid_o     (job_valid_o),
-    .job_ready_i     (job_ready_i),
-    .job_o           (job_o),
-    .result_valid_i  (result_valid_i),
-    .result_ready_o  (result_ready_o),
-    .result_i        (result_i),
-    .part_idle_o     (part_idle_o),
-    .state_q         (state_q),
-    .check_done      (check_done),
-    .retire          (retire),
-    .validate_state  (u_validate.state_q),
-    .validate_part   (u_validate.part_q),
-    .validate_job    (u_validate.job_q),
-    .offer_load      (u_offer.offer_load_q),
-    .offer_part      (u_offer.offer_part_q),
-    .offer_job       (u_offer.offer_job_q),
-    .offer_valid     (u_offer.job_valid_q),
-    .offer_held      (u_offer.job_q),
-    .entry_valid     ({
+    .ovf_push_o(ovf_push_o),
+    .part_inflight_o(part_inflight_o),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_awaddr_o(m_axi_awaddr_o),
+    .m_axi_awlen_o(m_axi_awlen_o),
+    .m_axi_wvalid_o(m_axi_wvalid_o),
+    .m_axi_wready_i(m_axi_wready_i),
+    .m_axi_wlast_o(m_axi_wlast_o),
+    .m_axi_bvalid_i(m_axi_bvalid_i),
+    .m_axi_bready_o(m_axi_bready_o),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_araddr_o(m_axi_araddr_o),
+    .m_axi_arlen_o(m_axi_arlen_o),
+    .job_valid_o(job_valid_o),
+    .job_ready_i(job_ready_i),
+    .job_o(job_o),
+    .result_valid_i(result_valid_i),
+    .result_ready_o(result_ready_o),
+    .result_i(result_i),
+    .part_idle_o(part_idle_o),
+    .state_q(state_q),
+    .check_done(check_done),
+    .retire(retire),
+    .validate_state(u_validate.state_q),
+    .validate_part(u_validate.part_q),
+    .validate_job(u_validate.job_q),
+    .offer_load(u_offer.offer_load_q),
+    .offer_part(u_offer.offer_part_q),
+    .offer_job(u_offer.offer_job_q),
+    .offer_valid(u_offer.job_valid_q),
+    .offer_held(u_offer.job_q),
+    .entry_valid({
       u_writer.entry_q[3].valid,
       u_writer.entry_q[2].valid,
       u_writer.entry_q[1].valid,
       u_writer.entry_q[0].valid
     }),
-    .entry_dropped   ({
+    .entry_dropped({
       u_writer.entry_q[3].dropped,
       u_writer.entry_q[2].dropped,
       u_writer.entry_q[1].dropped,
       u_writer.entry_q[0].dropped
     }),
-    .entry_part      ({
+    .entry_part({
       u_writer.entry_q[3].part,
       u_writer.entry_q[2].part,
       u_writer.entry_q[1].part,
       u_writer.entry_q[0].part
     }),
-    .entry_job       ({
+    .entry_job({
       u_writer.entry_q[3].job,
       u_writer.entry_q[2].job,
       u_writer.entry_q[1].job,
       u_writer.entry_q[0].job
     }),
-    .entry_issued    ({
+    .entry_issued({
       u_writer.entry_q[3].issued,
       u_writer.entry_q[2].issued,
       u_writer.entry_q[1].issued,
       u_writer.entry_q[0].issued
     }),
-    .entry_done      ({
+    .entry_done({
       u_writer.entry_q[3].done,
       u_writer.entry_q[2].done,
       u_writer.entry_q[1].done,
       u_writer.entry_q[0].done
     }),
-    .entry_cpl_sent  ({
+    .entry_cpl_sent({
       u_writer.entry_q[3].cpl_sent,
       u_writer.entry_q[2].cpl_sent,
       u_writer.entry_q[1].cpl_sent,
       u_writer.entry_q[0].cpl_sent
     }),
-    .entry_cpl_bus   ({
+    .entry_cpl_bus({
       u_writer.entry_q[3].cpl_bus,
       u_writer.entry_q[2].cpl_bus,
       u_writer.entry_q[1].cpl_bus,
       u_writer.entry_q[0].cpl_bus
     }),
-    .entry_cpl_done  ({
+    .entry_cpl_done({
       u_writer.entry_q[3].cpl_done,
       u_writer.entry_q[2].cpl_done,
       u_writer.entry_q[1].cpl_done,
       u_writer.entry_q[0].cpl_done
     }),
-    .entry_data_done ({
+    .entry_data_done({
       u_writer.entry_q[3].data_done,
       u_writer.entry_q[2].data_done,
       u_writer.entry_q[1].data_done,
       u_writer.entry_q[0].data_done
     }),
-    .command         (u_writer.u_burst.cmd_q),
-    .command_count   (u_writer.u_burst.cmd_count_q),
-    .engine_state    (u_writer.u_burst.engine_q),
-    .engine_command  (u_writer.u_burst.cur_q),
-    .response        (u_writer.u_burst.bfifo_q),
-    .response_count  (u_writer.u_burst.bcount_q),
-    .response_head   (u_writer.u_burst.bhead_q)
+    .command(u_writer.u_burst.cmd_q),
+    .command_count(u_writer.u_burst.cmd_count_q),
+    .engine_state(u_writer.u_burst.engine_q),
+    .engine_command(u_writer.u_burst.cur_q),
+    .response(u_writer.u_burst.bfifo_q),
+    .response_count(u_writer.u_burst.bcount_q),
+    .response_head(u_writer.u_burst.bhead_q)
 );

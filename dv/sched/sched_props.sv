@@ -7,31 +7,31 @@ module srg_sched_props
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
     parameter type sub_t = kg_sub_t
 ) (
-    input logic                                                   clk_i,
-    input logic                                                   rst_ni,
-    input logic      [CFG.num_partitions-1:0]                     part_reset_i,
-    input logic                                                   kg_req_valid_o,
-    input job_t                                                   kg_req_o,
-    input logic      [CFG.num_partitions-1:0]                     kg_free_i,
-    input logic      [CFG.num_partitions-1:0]                     kg_pop,
-    input logic                                                   sub_valid_i,
-    input logic                                                   sub_ready_o,
-    input sub_t                                                   sub_i,
-    input logic      [CFG.num_partitions-1:0]                     queue_head_valid,
-    input job_t      [CFG.num_partitions-1:0]                     queue_head,
-    input logic      [     CFG.num_cores-1:0]                     dispatch_valid_o,
-    input dispatch_t                                              dispatch_o,
-    input logic                                                   go_head,
-    input logic                                                   go_reject,
-    input logic                                                   act_sub,
-    input logic      [clog2_min1(CFG.num_partitions)-1:0]         act_part,
-    input act_e                                                   act,
-    input logic                                                   act_rr,
-    input logic      [CFG.num_partitions-1:0]                     act_rr_candidates,
-    input logic      [clog2_min1(CFG.num_partitions)-1:0]         rr_last,
-    input logic                                                   charge_valid,
-    input part_id_t                                               charge_part,
-    input cost_t                                                  charge
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic      [            CFG.num_partitions-1:0] part_reset_i,
+    input logic                                           kg_req_valid_o,
+    input job_t                                           kg_req_o,
+    input logic      [            CFG.num_partitions-1:0] kg_free_i,
+    input logic      [            CFG.num_partitions-1:0] kg_pop,
+    input logic                                           sub_valid_i,
+    input logic                                           sub_ready_o,
+    input sub_t                                           sub_i,
+    input logic      [            CFG.num_partitions-1:0] queue_head_valid,
+    input job_t      [            CFG.num_partitions-1:0] queue_head,
+    input logic      [                 CFG.num_cores-1:0] dispatch_valid_o,
+    input dispatch_t                                      dispatch_o,
+    input logic                                           go_head,
+    input logic                                           go_reject,
+    input logic                                           act_sub,
+    input logic      [clog2_min1(CFG.num_partitions)-1:0] act_part,
+    input act_e                                           act,
+    input logic                                           act_rr,
+    input logic      [            CFG.num_partitions-1:0] act_rr_candidates,
+    input logic      [clog2_min1(CFG.num_partitions)-1:0] rr_last,
+    input logic                                           charge_valid,
+    input part_id_t                                       charge_part,
+    input cost_t                                          charge
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
@@ -70,21 +70,24 @@ module srg_sched_props
   rr_pick_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     act == ACT_HEAD && act_rr |->
-      act_rr_candidates[act_part] && 32'(act_part) == ring_next(act_rr_candidates, 32'(rr_last)))
+      act_rr_candidates[act_part] && 32'(act_part) == ring_next(
+      act_rr_candidates, 32'(rr_last)
+  ))
   else $error("round robin did not pick the first candidate after partition %0d", rr_last);
 
   request_handed_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    kg_req_valid_o |->
-      is_keygen(kg_req_o.opcode) && 32'(kg_req_o.part) < NumParts && kg_free_i[kg_req_o.part]
-      && kg_pop == NumParts'(1) << kg_req_o.part && queue_head_valid[kg_req_o.part]
-      && kg_req_o == queue_head[kg_req_o.part]
-      && !((go_head || go_reject) && !act_sub && 32'(act_part) == 32'(kg_req_o.part)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kg_req_valid_o |-> is_keygen(
+      kg_req_o.opcode
+  ) && 32'(kg_req_o.part) < NumParts && kg_free_i[kg_req_o.part] && kg_pop == NumParts'(1) <<
+      kg_req_o.part && queue_head_valid[kg_req_o.part] && kg_req_o == queue_head[kg_req_o.part] &&
+      !((go_head || go_reject) && !act_sub && 32'(act_part) == 32'(kg_req_o.part)))
   else $error("generation request of partition %0d not handed over once", kg_req_o.part);
 
   request_never_dispatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dispatch_valid_o != '0 && dispatch_o.half != HALF_SECOND |-> !is_keygen(dispatch_o.job.opcode))
+    dispatch_valid_o != '0 && dispatch_o.half != HALF_SECOND |-> !is_keygen(
+      dispatch_o.job.opcode
+  ))
   else $error("generation request dispatched to a core");
 
   sub_job_own_partition :
@@ -103,7 +106,8 @@ module srg_sched_props
                 && charge == dispatch_o.job.cost)
   else $error("dispatch of partition %0d charged otherwise", dispatch_o.job.part);
 
-  request_handed : cover property (@(posedge clk_i) disable iff (!rst_ni) kg_req_valid_o);
+  request_handed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) kg_req_valid_o);
 
 endmodule
 

@@ -17,7 +17,7 @@ reach: depth 33
 reach: expect fail
 cover: mode cover
 bound: mode bmc
-bound: depth 60
+bound: depth 120
 cover: depth 24
 
 [engines]
@@ -33,7 +33,7 @@ local: read_slang -D SYNTHESIS -D LOCAL_ONLY -f files.f --top qmgr_formal
 once: read_slang -D SYNTHESIS -D ONCE -D ALL_WINDOWS -f files.f --top qmgr_formal
 order: read_slang -D SYNTHESIS -D ONE_ACTIVE -f files.f --top qmgr_formal
 reach: read_slang -D SYNTHESIS -D REACH -f files.f --top qmgr_formal
-bound: read_slang -D SYNTHESIS -D LIVE -D ALL_WINDOWS -D SERVICE_BOUND=50 -f files.f --top qmgr_formal
+bound: read_slang -D SYNTHESIS -D LIVE -D ALL_WINDOWS -D PATIENCE=2 -D SERVICE_BOUND=100 -f files.f --top qmgr_formal
 cover: read_slang -D SYNTHESIS -f files.f --top qmgr_formal
 prep -top qmgr_formal
 

@@ -495,13 +495,13 @@ module qmgr_formal
   job_state_e [NumParts-1:0][JOB_SLOTS-1:0] slot_state;
   job_move_t                                check_done;
   retire_t                                  retire;
-  logic       [                      2:0]   validate_state;
+  logic       [         2:0]                validate_state;
   part_id_t                                 validate_part;
   job_idx_t                                 validate_job;
-  logic       [         Entries-1:0]        entry_valid;
-  logic       [         Entries-1:0]        entry_dropped;
-  part_id_t   [         Entries-1:0]        entry_part;
-  job_idx_t   [         Entries-1:0]        entry_job;
+  logic       [ Entries-1:0]                entry_valid;
+  logic       [ Entries-1:0]                entry_dropped;
+  part_id_t   [ Entries-1:0]                entry_part;
+  job_idx_t   [ Entries-1:0]                entry_job;
   logic                                     offer_load;
   part_id_t                                 offer_part;
   job_idx_t                                 offer_job;
@@ -520,19 +520,19 @@ module qmgr_formal
   assign offer_valid = dut.u_offer.job_valid_q;
   assign offer_held = dut.u_offer.job_q;
 
-  logic       [         Entries-1:0][2:0]   entry_issued;
-  logic       [         Entries-1:0][2:0]   entry_done;
-  logic       [         Entries-1:0]        entry_cpl_wait;
-  logic       [         Entries-1:0]        entry_cpl_sent;
-  logic       [         Entries-1:0]        entry_cpl_done;
-  logic       [         Entries-1:0]        entry_data_done;
-  srg_qmgr_writer_pkg::writer_cmd_t [1:0]   command;
-  logic       [                      1:0]   command_count;
-  logic       [                      1:0]   engine_state;
-  srg_qmgr_writer_pkg::writer_cmd_t         engine_command;
-  logic       [         3:0][2:0]           response;  // cpl flag above the entry index
-  logic       [                      2:0]   response_count;
-  logic       [                      1:0]   response_head;
+  logic                             [Entries-1:0][2:0] entry_issued;
+  logic                             [Entries-1:0][2:0] entry_done;
+  logic                             [Entries-1:0]      entry_cpl_wait;
+  logic                             [Entries-1:0]      entry_cpl_sent;
+  logic                             [Entries-1:0]      entry_cpl_done;
+  logic                             [Entries-1:0]      entry_data_done;
+  srg_qmgr_writer_pkg::writer_cmd_t [        1:0]      command;
+  logic                             [        1:0]      command_count;
+  logic                             [        1:0]      engine_state;
+  srg_qmgr_writer_pkg::writer_cmd_t                    engine_command;
+  logic                             [        3:0][2:0] response;  // cpl flag above the entry index
+  logic                             [        2:0]      response_count;
+  logic                             [        1:0]      response_head;
 
   for (genvar i = 0; i < Entries; i++) begin : g_entry_probe
     assign entry_valid[i] = dut.u_writer.entry_q[i].valid;
@@ -548,6 +548,13 @@ module qmgr_formal
     assign entry_data_done[i] = dut.u_writer.entry_q[i].data_done;
   end
 
+  logic       head_from_guard;
+  logic       head_has_data;
+  logic [2:0] head_issued;
+
+  assign head_from_guard = dut.u_writer.head_entry.from_guard;
+  assign head_has_data = dut.u_writer.head_entry.has_data;
+  assign head_issued = dut.u_writer.head_entry.issued;
   assign command = dut.u_writer.u_burst.cmd_q;
   assign command_count = dut.u_writer.u_burst.cmd_count_q;
   assign engine_state = dut.u_writer.u_burst.engine_q;
@@ -592,9 +599,12 @@ module qmgr_formal
   // SERVICE
   // With neighbours that answer within Patience cycles, every accepted descriptor completes
   // within Bound cycles. A partition reset drops its jobs and restarts their ages.
-  localparam int unsigned Patience = 2;
+`ifndef PATIENCE
+  `define PATIENCE 2
+`endif
+  localparam int unsigned Patience = `PATIENCE;
 `ifndef SERVICE_BOUND
-`define SERVICE_BOUND 255
+  `define SERVICE_BOUND 255
 `endif
   localparam int unsigned Bound = `SERVICE_BOUND;
 
@@ -681,8 +691,7 @@ module qmgr_formal
   // memory.
   logic result_written;
 
-  assign result_written = retire_counted && dut.u_writer.head_entry.from_guard
-      && dut.u_writer.head_entry.has_data && dut.u_writer.head_entry.issued != '0
+  assign result_written = retire_counted && head_from_guard && head_has_data && head_issued != '0
       && retire.status == ST_OK;
 
   // WRITE ORDER
@@ -827,7 +836,7 @@ module qmgr_formal
       count++;
     end
     for (int m = 0; m < 4; m++) begin
-      if (m < response_count && response[2'(response_head + 2'(m))] == {cpl, 2'(index)}) begin
+      if (m < response_count && response[2'(response_head+2'(m))] == {cpl, 2'(index)}) begin
         count++;
       end
     end
@@ -858,8 +867,8 @@ module qmgr_formal
       assert (validate_state == ValidateIdle
               || slot_state[validate_part[0]][validate_job] == JOB_CHECK
               || reset_age_q[validate_part[0]] == 2'd1);
-      offer_known : assert (offer_part < NumParts && offer_held.part < NumParts
-                            && offer_held.job_id < JOB_SLOTS);
+      offer_known :
+      assert (offer_part < NumParts && offer_held.part < NumParts && offer_held.job_id < JOB_SLOTS);
       offer_loads_run :
       assert (!offer_load || draining[offer_part[0]]
               || (slot_state[offer_part[0]][offer_job] == JOB_RUN
@@ -885,9 +894,15 @@ module qmgr_formal
     always_comb begin
       if (rst_ni) begin
         entry_bursts_counted :
-        assert (!entry_valid[i] ? bursts_of(i, 1'b0) == 0 && bursts_of(i, 1'b1) == 0
-                : (entry_issued[i] - entry_done[i] == 3'(bursts_of(i, 1'b0))
-                   && bursts_of(i, 1'b1) == 32'(entry_cpl_wait[i])));
+        assert (!entry_valid[i] ? bursts_of(
+            i, 1'b0
+        ) == 0 && bursts_of(
+            i, 1'b1
+        ) == 0 : (entry_issued[i] - entry_done[i] == 3'(bursts_of(
+            i, 1'b0
+        )) && bursts_of(
+            i, 1'b1
+        ) == 32'(entry_cpl_wait[i])));
         record_after_bursts :
         assert (!entry_valid[i] || ((!entry_cpl_sent[i] || (entry_data_done[i]
                                                               && entry_issued[i] == entry_done[i]))

@@ -1,13 +1,14 @@
-# Queue manager proofs at one core, two partitions, one window, rings of two to four entries and
-# a quota of one or two, bounded in depth: exactly-once completion with both partitions active,
-# window, write order and burst rules with one partition active at a quota of one, a trace to the
-# first record on the ring, and covers.
+# Queue manager proofs at one core, two partitions, rings of two to four entries and a quota of
+# one or two: exactly-once completion by induction with four windows, burst, hold and reset rules
+# by PDR, and with one window, window, write order and burst rules bounded with one partition
+# active, a trace to the first record on the ring, and covers. The bounded completion time is a
+# task of its own outside the formal run, because it does not finish within the time limit.
 
 FORMAL_QMGR_BUILD := $(abspath $(BUILD))/formal/qmgr
 FORMAL_TASKS_qmgr := local once order reach cover
 
-.PHONY: formal-qmgr $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
+.PHONY: formal-qmgr formal-qmgr-bound $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
 formal-qmgr: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
 
-$(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr)): formal-qmgr-%:
+$(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr) bound): formal-qmgr-%:
 	@$(call formal_task,formal/qmgr,qmgr.sby,$*,$(FORMAL_QMGR_BUILD))

@@ -1,5 +1,6 @@
-# Scheduler proofs at two cores and three partitions: every property by induction, and covers
-# that show the service bound, a debt and a second CRT half are reached.
+# Scheduler proofs at two cores and three partitions, with key-generation requests and sub-jobs:
+# every property by induction, and covers that show the service bound, a debt, a request handed
+# over and a second CRT half are reached.
 
 FORMAL_SCHED_BUILD := $(abspath $(BUILD))/formal/sched
 FORMAL_TASKS_sched := prove cover

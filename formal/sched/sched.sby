@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 26
+cover: depth 28
 
 [engines]
 prove: smtbmc bitwuzla

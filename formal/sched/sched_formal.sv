@@ -404,17 +404,17 @@ module sched_formal
       assert (!(dispatch_valid != '0 && dispatch.half == HALF_SECOND
                 && record_first_core[dispatch.handover] == core_id_t'(dispatch_valid[1])));
       request_handed_once :
-      assert (!kg_req_valid || (is_keygen(kg_req.opcode) && kg_req.part < NumParts
-                                && kg_free_i[kg_req.part[1:0]]
-                                && kg_pop == NumParts'(1) << kg_req.part
-                                && queue_head_valid[kg_req.part[1:0]]
-                                && kg_req == queue_head[kg_req.part[1:0]]
-                                && !((go_head || go_reject) && !act_sub
-                                     && act_part == kg_req.part[1:0])));
+      assert (!kg_req_valid || (is_keygen(
+          kg_req.opcode
+      ) && kg_req.part < NumParts && kg_free_i[kg_req.part[1:0]] && kg_pop == NumParts'(1) <<
+          kg_req.part && queue_head_valid[kg_req.part[1:0]] && kg_req == queue_head[kg_req.part[1:0]
+          ] && !((go_head || go_reject) && !act_sub && act_part == kg_req.part[1:0])));
       request_never_dispatched :
-      assert (dispatch_valid == '0 || dispatch.half == HALF_SECOND
-              || !is_keygen(dispatch.job.opcode));
-      sub_job_own_partition : assert (!(go_head && act_sub) || 32'(dispatch.job.part) == 32'(act_part));
+      assert (dispatch_valid == '0 || dispatch.half == HALF_SECOND || !is_keygen(
+          dispatch.job.opcode
+      ));
+      sub_job_own_partition :
+      assert (!(go_head && act_sub) || 32'(dispatch.job.part) == 32'(act_part));
       sub_job_of_handed_request :
       assert (!(go_head && act_sub) || kg_held_q[act_part] || draining[act_part]);
       charged_at_dispatch :
