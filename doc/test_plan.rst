@@ -172,7 +172,7 @@ around the unit. The neighbours are free inputs that keep to their handshakes, a
 from management are free constants. ``make formal`` runs every task of every unit, side by side
 under ``make -j2``, and prints one line per task with its mode, depth, result and wall time. It
 fails once all tasks have run if any task failed, was left undecided or ran past
-``FORMAL_TIMEOUT`` (600 seconds). ``make formal-sched``, ``make formal-qmgr`` and
+``FORMAL_TIMEOUT`` (1,200 seconds). ``make formal-sched``, ``make formal-qmgr`` and
 ``make formal-keystore`` run one unit, and every task adds its line to ``times.txt`` in the
 unit's build folder.
 
@@ -267,9 +267,10 @@ there the checker counts a sub-job of a handed request as a cover point
        a record only while it has no user and no writer, and a context's quiet input follows the
        count of its own record
 
-The run times below were measured on a shared machine under heavy load (a load average of about
-27 on eight processors), by one ``make -j2 formal`` for the scheduler and the queue manager and
-task by task for the key store.
+The run times below were measured on a shared machine under heavy load (a load average of 12
+to 35 on eight processors), by one ``make -j2 formal-qmgr formal-sched`` for the scheduler and
+the queue manager and task by task for the key store. The processor time of a task is given in
+parentheses where it was read from its log.
 
 .. list-table::
    :header-rows: 1
@@ -279,26 +280,27 @@ task by task for the key store.
      - Run time
    * - ``sched`` prove
      - passed, induction at depth 8
-     - 44 s
+     - 47 s (33 s)
    * - ``sched`` cover
-     - every cover reached (debt at step 7, sub-job on a core at step 9, second half at step 11,
-       partition passed over twice at step 12)
-     - 24 s
+     - every cover reached (request handed over at step 2, sub-job of a handed request at step 6,
+       debt at step 7, sub-job on a core at step 9, second half at step 11, partition passed over
+       twice at step 27)
+     - 113 s (85 s)
    * - ``qmgr`` local
      - passed, nine properties
-     - 194 s
+     - 116 s (76 s)
    * - ``qmgr`` once
-     - passed, depth 33
-     - 381 s
+     - passed, induction at depth 2
+     - 103 s (60 s)
    * - ``qmgr`` order
      - passed, depth 26
-     - 289 s
+     - 198 s (145 s)
    * - ``qmgr`` reach
      - completion record on the ring at step 32
-     - 248 s
+     - 179 s (132 s)
    * - ``qmgr`` cover
      - both covers reached (steps 19 and 23)
-     - 228 s
+     - 176 s (133 s)
    * - ``keystore`` own
      - passed, induction at depth 6
      - 11 s
@@ -408,9 +410,10 @@ We note these limits:
 - No bounded-liveness property of the queue manager is proved. The harness holds one
   (``completes_in_bound``: with every neighbour answering within ``PATIENCE`` cycles, the owed
   completion of a job table entry comes within ``SERVICE_BOUND`` cycles of its acceptance), run
-  by ``make formal-qmgr-bound`` and not by ``make formal``. Its bounded check reached depth 31 in
-  four minutes under load, short of any job that stages operands and writes result data, whose
-  acceptance alone takes about 20 steps.
+  by ``make formal-qmgr-bound`` and not by ``make formal``. Its bounded check reached depth 36 in
+  ten minutes under load. That takes in only the first completions, because the earliest record
+  on the ring comes at step 32 (``reach``, an error record), and no job that is shown to stage
+  operands and write result data.
 - The scheduler's proofs cover two cores and three partitions with small costs. The key
   generator is a model of one context per partition, not the unit itself.
 - The scheduler hands a request over and rejects a head for the entropy latch independently. A
