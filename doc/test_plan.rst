@@ -322,8 +322,9 @@ that ignores the credit check fails ``deficit_bounded`` at step 12 of a bounded 
 half that may go to the core of its first half fails ``second_half_elsewhere`` at step 11. The
 ``prove`` task cannot close its induction on either copy, so ``make formal-sched`` fails on both.
 A completion event raised for a record that went to the overflow FIFO, planted in a copy of the
-queue manager's ring unit, fails ``no_completion_without_descriptor`` and ``no_job_lost`` of the
-``once`` task at step 24.
+queue manager's ring unit, failed ``no_completion_without_descriptor`` and ``no_job_lost`` at
+step 24 while the exactly-once task was bounded. The ``once`` task now cannot close its induction
+on that copy (``open_is_owed`` fails, in 103 s), so ``make formal-qmgr`` fails on it.
 
 A write that lands in a slot whose partition does not own it, planted in a copy of the key store,
 fails ``read_returns_last_write`` of the ``data`` task in 3 seconds. An engine that ignores the use
@@ -361,7 +362,8 @@ The scheduler's induction needs invariants besides its properties. They are asse
 proof checks them as well:
 
 - Every waiting sub-job and head job is an allowed job of its own partition, and no core holds a
-  job half of an unused encoding.
+  job half of an unused encoding. A waiting sub-job other than a finish record belongs to a
+  context that holds a handed request, unless its partition is still held in reset.
 - A busy stub core runs a job that the scheduler holds, and its budget equals the job's charge
   or half the cost of its CRT record. A report waiting to be taken lies within that budget.
 - A running CRT leg has a valid record and runs on one core only, and a record has gathered at
