@@ -225,7 +225,8 @@ there the checker counts a sub-job of a handed request as a cover point
        (``accepted_into_free_entry``), and per partition, completions (ring records and overflow
        pushes) never outnumber accepted descriptors (``SQ_HEAD`` steps), accepted less completed
        never exceeds the jobs in flight, jobs in flight plus overflow records stay within the
-       quota, ``SQ_HEAD`` steps by one, and no completion follows a partition reset
+       quota, ``SQ_HEAD`` steps by one, no completion follows a partition reset, and write
+       bursts of at most 16 beats
    * - ``qmgr`` order
      - as ``local``, one partition active, quota 1
      - bounded, depth 26
@@ -385,7 +386,8 @@ The queue manager's induction rests on these invariants, asserted and proved wit
   and the response FIFO each belong to a valid writer entry and are counted in it (issued less
   answered data bursts, and one record burst while the record waits for its response), a queued
   command names its entry's partition, and a record is sent only after every data burst of its
-  entry has been answered.
+  entry has been answered. Queued and current bursts are at most 16 beats long, and while a
+  result is being written its entry is valid and loaded and has words left.
 - A partition that the reset assumption still holds in reset is exempt from the above, and one
   whose reset may end has nothing left in the validator, the hand-off or the writer.
 
@@ -405,8 +407,8 @@ We note these limits:
   that runs on a core, and the first completion record on the ring, an error record, comes at
   step 32 (``reach``). Under load each step past 30 adds about a minute. Simulation checks all of
   these properties on every burst and record of the unit test.
-- PDR does not close ``aw_burst_length`` within minutes, and the induction of ``once`` does not
-  close it with the writer's invariants either, so it is checked only to the depth of ``order``.
+- PDR does not close ``aw_burst_length`` within minutes, so ``local`` leaves it to the
+  induction of ``once``.
 - The ``once`` task uses the builds' four windows per partition. The ``local``, ``order``,
   ``reach`` and ``cover`` tasks use one, which keeps their run times within the limit.
 - No bounded-liveness property of the queue manager is proved. The harness holds one

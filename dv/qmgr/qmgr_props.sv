@@ -34,41 +34,45 @@ module srg_qmgr_props
     input logic        [                   7:0]                      m_axi_arlen_o,
 
     // job table and the blocks that hold its jobs
-    input logic                                                                     job_valid_o,
-    input logic                                                                     job_ready_i,
-    input job_t                                                                     job_o,
-    input logic                                                                     result_valid_i,
-    input logic                                                                     result_ready_o,
-    input result_t                                                                  result_i,
-    input logic                             [CFG.num_partitions-1:0]                part_idle_o,
-    input job_state_e                       [CFG.num_partitions-1:0][JOB_SLOTS-1:0] state_q,
-    input job_move_t                                                                check_done,
-    input retire_t                                                                  retire,
-    input logic                             [                   2:0]                validate_state,
-    input part_id_t                                                                 validate_part,
-    input job_idx_t                                                                 validate_job,
-    input logic                                                                     offer_load,
-    input part_id_t                                                                 offer_part,
-    input job_idx_t                                                                 offer_job,
-    input logic                                                                     offer_valid,
-    input job_t                                                                     offer_held,
-    input logic                             [                   3:0]                entry_valid,
-    input logic                             [                   3:0]                entry_dropped,
-    input part_id_t                         [                   3:0]                entry_part,
-    input job_idx_t                         [                   3:0]                entry_job,
-    input logic                             [                   3:0][          2:0] entry_issued,
-    input logic                             [                   3:0][          2:0] entry_done,
-    input logic                             [                   3:0]                entry_cpl_sent,
-    input logic                             [                   3:0]                entry_cpl_bus,
-    input logic                             [                   3:0]                entry_cpl_done,
-    input logic                             [                   3:0]                entry_data_done,
-    input srg_qmgr_writer_pkg::writer_cmd_t [                   1:0]                command,
-    input logic                             [                   1:0]                command_count,
-    input logic                             [                   1:0]                engine_state,
-    input srg_qmgr_writer_pkg::writer_cmd_t                                         engine_command,
-    input logic                             [                   3:0][          2:0] response,
-    input logic                             [                   2:0]                response_count,
-    input logic                             [                   1:0]                response_head
+    input logic job_valid_o,
+    input logic job_ready_i,
+    input job_t job_o,
+    input logic result_valid_i,
+    input logic result_ready_o,
+    input result_t result_i,
+    input logic [CFG.num_partitions-1:0] part_idle_o,
+    input job_state_e [CFG.num_partitions-1:0][JOB_SLOTS-1:0] state_q,
+    input job_move_t check_done,
+    input retire_t retire,
+    input logic [2:0] validate_state,
+    input part_id_t validate_part,
+    input job_idx_t validate_job,
+    input logic offer_load,
+    input part_id_t offer_part,
+    input job_idx_t offer_job,
+    input logic offer_valid,
+    input job_t offer_held,
+    input logic [3:0] entry_valid,
+    input logic [3:0] entry_dropped,
+    input part_id_t [3:0] entry_part,
+    input job_idx_t [3:0] entry_job,
+    input logic [3:0][2:0] entry_issued,
+    input logic [3:0][2:0] entry_done,
+    input logic [3:0] entry_cpl_sent,
+    input logic [3:0] entry_cpl_bus,
+    input logic [3:0] entry_cpl_done,
+    input logic [3:0] entry_data_done,
+    input srg_qmgr_writer_pkg::writer_cmd_t [1:0] command,
+    input logic [1:0] command_count,
+    input logic [1:0] engine_state,
+    input srg_qmgr_writer_pkg::writer_cmd_t engine_command,
+    input logic [3:0][2:0] response,
+    input logic [2:0] response_count,
+    input logic [1:0] response_head,
+    input logic data_active,
+    input words_t data_words,
+    input words_t data_entry_words,
+    input logic data_entry_held
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
@@ -394,6 +398,19 @@ module srg_qmgr_props
       && m_axi_awvalid_o == (engine_state == 2'd1)
       && aw_count_q - b_count_q == count_t'(response_count));
 
+  command_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (command_count < 2'd1 || command[0].len < 8'(MAX_BURST_BEATS))
+      && (command_count < 2'd2 || command[1].len < 8'(MAX_BURST_BEATS)));
+
+  engine_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    engine_state != 2'd0 |-> engine_command.len < 8'(MAX_BURST_BEATS));
+
+  data_words_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_active |-> data_words != '0 && data_entry_words != '0 && data_entry_held);
+
   command_part :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (command_count < 2'd1 || (entry_valid[command[0].idx]
@@ -553,5 +570,10 @@ bind srg_qmgr srg_qmgr_props #(
     .engine_command(u_writer.u_burst.cur_q),
     .response(u_writer.u_burst.bfifo_q),
     .response_count(u_writer.u_burst.bcount_q),
-    .response_head(u_writer.u_burst.bhead_q)
+    .response_head(u_writer.u_burst.bhead_q),
+    .data_active(u_writer.data_active_q),
+    .data_words(u_writer.data_words_q),
+    .data_entry_words(u_writer.data_entry.info.words),
+    .data_entry_held(u_writer.data_entry.valid && u_writer.data_entry.loaded
+        && !u_writer.data_entry.data_done)
 );

@@ -555,6 +555,16 @@ module qmgr_formal
   assign head_from_guard = dut.u_writer.head_entry.from_guard;
   assign head_has_data = dut.u_writer.head_entry.has_data;
   assign head_issued = dut.u_writer.head_entry.issued;
+  logic   data_active;
+  words_t data_words;
+  words_t data_entry_words;
+  logic   data_entry_held;
+
+  assign data_active = dut.u_writer.data_active_q;
+  assign data_words = dut.u_writer.data_words_q;
+  assign data_entry_words = dut.u_writer.data_entry.info.words;
+  assign data_entry_held = dut.u_writer.data_entry.valid && dut.u_writer.data_entry.loaded
+      && !dut.u_writer.data_entry.data_done;
   assign command = dut.u_writer.u_burst.cmd_q;
   assign command_count = dut.u_writer.u_burst.cmd_count_q;
   assign engine_state = dut.u_writer.u_burst.engine_q;
@@ -850,6 +860,13 @@ module qmgr_formal
               && (engine_state != 2'd1 || response_count < 3'd4)
               && awvalid == (engine_state == 2'd1)
               && aw_count_q - b_count_q == count_t'(response_count));
+      aw_burst_length : assert (!awvalid || awlen < MAX_BURST_BEATS);
+      command_length :
+      assert ((command_count < 2'd1 || command[0].len < MAX_BURST_BEATS)
+              && (command_count < 2'd2 || command[1].len < MAX_BURST_BEATS));
+      engine_length : assert (engine_state == 2'd0 || engine_command.len < MAX_BURST_BEATS);
+      data_words_left :
+      assert (!data_active || (data_words != '0 && data_entry_words != '0 && data_entry_held));
       command_part :
       assert ((command_count < 2'd1 || (entry_valid[command[0].idx]
                                         && entry_part[command[0].idx] == command[0].part))

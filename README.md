@@ -105,7 +105,7 @@ Every figure below names the make target that measured it.
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.45 ns slack (synthesis estimate), 89k cells | `make synth-keystore` |
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.13 ns slack (synthesis estimate), 97k cells | `make synth-qmgr` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
-| Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition proved by induction at 2 partitions and 4 windows, its burst, hold and reset rules by PDR, window and write order bounded to depth 26; key store ownership and record claims by induction, zeroization bounded to depth 40 | `make formal` |
+| Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order bounded to depth 26; key store ownership and record claims by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: the bounded check reaches no job that stages operands | `make formal-qmgr-bound` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
@@ -162,8 +162,8 @@ cycles (`make test-divstep`).
   count. The whole target has not been run since, and it takes longer than an hour, so it is not
   part of CI. The top level is measured on the two-core build with its RSA and host tests only,
   and the core's RAM selection functions leave the core at 81.9% of lines.
-- The queue manager's window, write-order and write-burst-length proofs are bounded (depth 26)
-  and use one AXI window per partition. Its exactly-once proof is unbounded. No bound on the time
+- The queue manager's window and write-order proofs are bounded (depth 26) and use one AXI
+  window per partition. Its exactly-once proof is unbounded. No bound on the time
   from a descriptor's acceptance to its completion is proved: `make formal-qmgr-bound` checks one
   under answering neighbours, but its bounded run does not reach a job that stages operands and
   writes result data within the time limit, so it is not part of `make formal`. The scheduler's
