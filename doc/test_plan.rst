@@ -270,8 +270,8 @@ there the checker counts a sub-job of a handed request as a cover point
 
 The run times below were measured on a shared machine under heavy load (a load average of 12
 to 35 on eight processors), by one ``make -j2 formal-qmgr formal-sched`` for the scheduler and
-the queue manager and task by task for the key store. The processor time of a task is given in
-parentheses where it was read from its log.
+the queue manager (``once`` again alone after its last change) and task by task for the key
+store. The processor time of a task is given in parentheses where it was read from its log.
 
 .. list-table::
    :header-rows: 1
@@ -292,7 +292,7 @@ parentheses where it was read from its log.
      - 116 s (76 s)
    * - ``qmgr`` once
      - passed, induction at depth 2
-     - 103 s (60 s)
+     - 70 s (66 s)
    * - ``qmgr`` order
      - passed, depth 26
      - 198 s (145 s)
