@@ -269,9 +269,9 @@ there the checker counts a sub-job of a handed request as a cover point
        count of its own record
 
 The run times below were measured on a shared machine under heavy load (a load average of 12
-to 35 on eight processors), by one ``make -j2 formal-qmgr formal-sched`` for the scheduler and
-the queue manager (``once`` again alone after its last change) and task by task for the key
-store. The processor time of a task is given in parentheses where it was read from its log.
+to 35 on eight processors), by ``make -j2 formal-sched`` and ``make -j2 formal-qmgr`` for the
+scheduler and the queue manager and task by task for the key store. The processor time of a
+task is given in parentheses where it was read from its log.
 
 .. list-table::
    :header-rows: 1
@@ -289,19 +289,19 @@ store. The processor time of a task is given in parentheses where it was read fr
      - 113 s (85 s)
    * - ``qmgr`` local
      - passed, nine properties
-     - 116 s (76 s)
+     - 107 s (92 s)
    * - ``qmgr`` once
      - passed, induction at depth 2
-     - 70 s (66 s)
+     - 63 s (48 s)
    * - ``qmgr`` order
      - passed, depth 26
-     - 198 s (145 s)
+     - 135 s (133 s)
    * - ``qmgr`` reach
      - completion record on the ring at step 32
-     - 179 s (132 s)
+     - 126 s (124 s)
    * - ``qmgr`` cover
      - both covers reached (steps 19 and 23)
-     - 176 s (133 s)
+     - 136 s (134 s)
    * - ``keystore`` own
      - passed, induction at depth 6
      - 11 s
