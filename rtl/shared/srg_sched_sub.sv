@@ -184,6 +184,13 @@ module srg_sched_sub
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish_go_i |-> finish_valid_o)
   else $error("finish record taken while none waits");
 
+  // The ready stage may reject a job for entropy in the cycle it is handed over, so a request
+  // must never ask for words.
+  request_without_entropy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kg_req_valid_o |-> kg_req_o.entropy_words == '0)
+  else $error("key-generation request handed over with entropy words");
+
   for (genvar part = 0; part < NumParts; part++) begin : g_checks
     take_of_waiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni) take_i[part] |-> valid_q[part])
