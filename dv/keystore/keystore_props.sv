@@ -4,21 +4,27 @@ module srg_keystore_props
 #(
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input frame_phase_t                          phase_i,
-    input key_req_t      [    CFG.num_cores-1:0] core_req_i,
-    input key_rsp_t      [    CFG.num_cores-1:0] core_rsp_o,
-    input key_req_t                              shared_req_i,
-    input logic                                  shared_gnt_o,
-    input key_rsp_t                              shared_rsp_o,
-    input key_owner_t    [CFG.num_key_slots-1:0] owner_i,
-    input key_zero_req_t                         job_zero_req_i,
-    input logic                                  job_zero_ready_o,
-    input key_zero_rsp_t                         job_zero_rsp_o,
-    input key_zero_req_t                         owner_zero_req_i,
-    input logic                                  owner_zero_ready_o,
-    input key_zero_rsp_t                         owner_zero_rsp_o
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input frame_phase_t                                         phase_i,
+    input key_req_t      [    CFG.num_cores-1:0]                core_req_i,
+    input key_rsp_t      [    CFG.num_cores-1:0]                core_rsp_o,
+    input key_req_t                                             shared_req_i,
+    input logic                                                 shared_gnt_o,
+    input key_rsp_t                                             shared_rsp_o,
+    input key_owner_t    [CFG.num_key_slots-1:0]                owner_i,
+    input key_zero_req_t                                        job_zero_req_i,
+    input logic                                                 job_zero_ready_o,
+    input key_zero_rsp_t                                        job_zero_rsp_o,
+    input key_zero_req_t                                        owner_zero_req_i,
+    input logic                                                 owner_zero_ready_o,
+    input key_zero_rsp_t                                        owner_zero_rsp_o,
+    // record table, with the write grant that has not yet reached it
+    input logic          [CFG.num_key_slots-1:0]                live_i,
+    input logic          [CFG.num_key_slots-1:0][KEY_LEN_W-1:0] length_i,
+    input logic                                                 grant_write_i,
+    input slot_id_t                                             grant_slot_i,
+    input logic          [        KEY_LEN_W-1:0]                grant_length_i
 );
 
   localparam int unsigned NumCores = CFG.num_cores;
@@ -228,6 +234,31 @@ module srg_keystore_props
   zero_done_after_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) zero_rsp.done |-> zero_active_q);
 
+  // RECORDS NEVER OVERLAP
+  // Headers in slot order, each must lie at or past the end of every live record below it.
+  logic records_overlap;
+
+  always_comb begin
+    int unsigned reach;
+    records_overlap = 1'b0;
+    reach = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      int unsigned record_end;
+      logic here;
+      here = live_i[s] || (grant_write_i && grant_slot_i == slot_id_t'(s));
+      record_end = s;
+      if (live_i[s]) record_end = s + 32'(length_i[s]);
+      if (grant_write_i && grant_slot_i == slot_id_t'(s) && s + 32'(grant_length_i) > record_end) begin
+        record_end = s + 32'(grant_length_i);
+      end
+      if (here && s < reach) records_overlap = 1'b1;
+      if (here && record_end > reach) reach = record_end;
+    end
+  end
+
+  records_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !records_overlap);
+
   // COVER POINTS
   refused_core_read :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -263,5 +294,10 @@ bind srg_keystore srg_keystore_props #(
     .job_zero_rsp_o    (job_zero_rsp_o),
     .owner_zero_req_i  (owner_zero_req_i),
     .owner_zero_ready_o(owner_zero_ready_o),
-    .owner_zero_rsp_o  (owner_zero_rsp_o)
+    .owner_zero_rsp_o  (owner_zero_rsp_o),
+    .live_i            (live),
+    .length_i          (length_q),
+    .grant_write_i     (grant_q && !grant_void_q && grant_claim_q == KEY_CLAIM_WRITE),
+    .grant_slot_i      (grant_slot_q),
+    .grant_length_i    (grant_length_q)
 );

@@ -491,6 +491,7 @@ module tb_keystore;
   function automatic status_e claim_status(key_claim_e kind);
     if (!lookup.owned || lookup.busy) return ST_KEY_SLOT;
     if (lookup.writing) return ST_KEY_STATE;
+    if (kind == KEY_CLAIM_WRITE && lookup.overlap) return ST_KEY_SLOT;
     if (kind != KEY_CLAIM_WRITE && !lookup.valid) return ST_KEY_SLOT;
     return ST_OK;
   endfunction
@@ -701,8 +702,8 @@ module tb_keystore;
     valid_model[first] = 1'b0;
   endtask
 
-  // No window: a user claimed in any cycle up to the engine's mark is waited for, and the engine
-  // writes within a frame of the last user's end.
+  // No window: a user claimed in any cycle up to the owner change's mark is waited for, and the
+  // engine takes the request and writes within a frame of the last user's end.
   task automatic test_no_window();
     part_id_t part = part_id_t'(PARTS - 1);
     slot_id_t first = 9'd160;
@@ -730,7 +731,8 @@ module tb_keystore;
           if (lookup.granted) users++;
           repeat (10) @(negedge clk);
           if (users > 0) begin
-            check("engine waits for every counted user", 64'(dut.state_q == ENGINE_WAIT), 1);
+            check("owner change waits for every counted user", 64'(owner_zero_ready), 0);
+            check("engine idle meanwhile", 64'(dut.state_q), 0);
             check("users counted", 64'(users_of(first)), 64'(users));
           end
           for (int u = 0; u < users; u++) give_back(1'b1, KEY_CLAIM_USE, first);
@@ -744,7 +746,7 @@ module tb_keystore;
       check("zeroization after the users ok", 64'(response.ok), 1);
       if (users > 0) begin
         check("first write within a frame of the last user", 64'(first_write >= last_end
-              && first_write - last_end <= FRAME_LEN + 1), 1);
+              && first_write - last_end <= FRAME_LEN + 4), 1);
       end
       check("some offsets see users", 64'(offset > 1 || users > 0), 1);
       use_model[first] = 0;
@@ -782,6 +784,217 @@ module tb_keystore;
     check("earlier record never busy", 64'(busy_seen), 0);
     frozen[SLOTS-1] = 1'b0;
     frozen[first] = 1'b0;
+  endtask
+
+  // RECORD OVERLAP
+  // A write claim whose range meets another live record is refused in its own cycle, whichever
+  // came first, and the record at the writer's own header never counts.
+  task automatic overlap_release(slot_id_t slot);
+    give_back(1'b0, KEY_CLAIM_WRITE, slot);
+  endtask
+
+  task automatic test_overlap();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    logic granted;
+    part_id_t part = part_id_t'(1);
+    slot_id_t header = 9'd236;
+    set_owner(228, 72, 1'b1, part);
+
+    // user first: a P-521 record in use, then writers around it
+    fill_record(SHARED, part, header, 6, KEY_KIND_P521);
+    claim_check(KEY_CLAIM_USE, part, header, 0, ST_OK, "user of the P-521 record");
+    claim_check(KEY_CLAIM_WRITE, part, header + 2, 3, ST_KEY_SLOT, "writer inside the record");
+    claim_check(KEY_CLAIM_WRITE, part, header + 5, 3, ST_KEY_SLOT, "writer over the last slot");
+    claim_check(KEY_CLAIM_WRITE, part, header - 2, 3, ST_KEY_SLOT, "writer over the header");
+    claim_check(KEY_CLAIM_WRITE, part, header - 3, 3, ST_OK, "writer just below");
+    overlap_release(header - 3);
+    claim_check(KEY_CLAIM_WRITE, part, header + 6, 3, ST_OK, "writer just above");
+    overlap_release(header + 6);
+    check("record kept valid", 64'(key_valid[header]), 1);
+    check("user kept", 64'(users_of(header)), 1);
+
+    // a shorter rewrite at the header keeps the old reach while the old user reads it
+    claim_check(KEY_CLAIM_WRITE, part, header, 3, ST_OK, "shorter rewrite at the header");
+    claim_check(KEY_CLAIM_WRITE, part, header + 3, 3, ST_KEY_SLOT, "writer over the old tail");
+    overlap_release(header);
+    valid_model[header] = 1'b0;
+    claim_check(KEY_CLAIM_WRITE, part, header + 3, 3, ST_KEY_SLOT,
+                "writer over slots a counted user reads");
+    give_back(1'b1, KEY_CLAIM_USE, header);
+    claim_check(KEY_CLAIM_WRITE, part, header + 3, 3, ST_OK, "writer once the user has ended");
+    overlap_release(header + 3);
+
+    // writer first: a held record refuses a second writer over its slots
+    claim_check(KEY_CLAIM_WRITE, part, header, 6, ST_OK, "first writer");
+    claim_check(KEY_CLAIM_WRITE, part, header + 4, 3, ST_KEY_SLOT, "second writer over the first");
+    claim_check(KEY_CLAIM_WRITE, part, header - 1, 3, ST_KEY_SLOT, "second writer from below");
+    claim_check(KEY_CLAIM_WRITE, part, header, 3, ST_KEY_STATE, "second writer at the header");
+    overlap_release(header);
+
+    // back-to-back claims: the second sees the first's grant before it reaches the table
+    @(negedge clk);
+    lookup_req <= '{valid: 1'b1, part: part, slot: header, claim: KEY_CLAIM_WRITE, length: 7'd4};
+    @(negedge clk);
+    check("first of two claims granted", 64'(lookup.granted), 1);
+    lookup_req <= '{valid: 1'b1, part: part, slot: header + 3, claim: KEY_CLAIM_WRITE,
+                    length: 7'd3};
+    @(negedge clk);
+    lookup_req <= '0;
+    check("second of two claims refused", 64'(lookup.granted), 0);
+    check("second of two claims sees the overlap", 64'(lookup.overlap), 1);
+    overlap_release(header);
+
+    // an install shows in the cycle after it, before the table holds it
+    @(negedge clk);
+    install <= '{valid: 1'b1, part: part, slot: header, kind: KEY_KIND_P384, length: 7'd4};
+    @(negedge clk);
+    install <= '0;
+    lookup_req <= '{valid: 1'b1, part: part, slot: header + 2, claim: KEY_CLAIM_WRITE,
+                    length: 7'd3};
+    @(negedge clk);
+    lookup_req <= '0;
+    check("writer right after an install refused", 64'(lookup.granted), 0);
+    valid_model[header] = 1'b1;
+    kind_model[header] = KEY_KIND_P384;
+    length_model[header] = 7'd4;
+
+    // a record being zeroized keeps its slots until the engine has ended
+    claim_check(KEY_CLAIM_ZERO, part, header, 0, ST_OK, "zeroization claim");
+    claim_check(KEY_CLAIM_WRITE, part, header + 1, 3, ST_KEY_SLOT, "writer over a zeroized record");
+    zeroize(1'b0, part, header, 4, response, cycles);
+    check("zeroization ok", 64'(response.ok), 1);
+    zero_model(header, 4);
+    @(negedge clk);
+    claim_check(KEY_CLAIM_WRITE, part, header + 1, 3, ST_OK, "writer after the zeroization");
+    overlap_release(header + 1);
+
+    // an owner change marks the record that holds its slot
+    fill_record(SHARED, part, header, 4, KEY_KIND_P384);
+    claim_check(KEY_CLAIM_USE, part, header, 0, ST_OK, "user before the owner change");
+    fork
+      zeroize(1'b1, part, header + 3, 1, response, cycles);
+      begin
+        repeat (6) @(negedge clk);
+        claim_check(KEY_CLAIM_WRITE, part, header + 2, 3, ST_KEY_SLOT,
+                    "writer over a record whose owner change waits");
+        claim_check(KEY_CLAIM_WRITE, part, header + 4, 2, ST_OK, "writer past that record");
+        overlap_release(header + 4);
+        give_back(1'b1, KEY_CLAIM_USE, header);
+      end
+    join
+    check("owner change ok", 64'(response.ok), 1);
+    zero_model(header + 3, 1);
+    valid_model[header] = 1'b0;
+    @(negedge clk);
+
+    // a generation's context keeps its record after the request's own claim has ended
+    claim_check(KEY_CLAIM_WRITE, part, header, 3, ST_OK, "generation claim");
+    @(negedge clk);
+    kg_claim <= '{valid: 1'b1, part: part, slot: header, claim: KEY_CLAIM_WRITE, length: '0};
+    @(negedge clk);
+    kg_claim <= '0;
+    kg_free[part] <= 1'b0;
+    give_back(1'b1, KEY_CLAIM_WRITE, header);
+    claim_check(KEY_CLAIM_WRITE, part, header + 2, 3, ST_KEY_SLOT, "writer over a context's record");
+    @(negedge clk);
+    kg_free[part] <= 1'b1;
+    @(negedge clk);
+    claim_check(KEY_CLAIM_WRITE, part, header + 2, 3, ST_OK, "writer after the context");
+    overlap_release(header + 2);
+
+    // a longer rewrite at the header over empty slots is granted
+    fill_record(SHARED, part, header, 3, KEY_KIND_P256);
+    claim_check(KEY_CLAIM_WRITE, part, header, 6, ST_OK, "longer rewrite at the header");
+    overlap_release(header);
+    valid_model[header] = 1'b0;
+    claim(KEY_CLAIM_WRITE, part, header, 6, granted);
+    check("writer over nothing granted", 64'(granted), 1);
+    overlap_release(header);
+  endtask
+
+  // ZEROIZATIONS SIDE BY SIDE
+  // A request whose record is in use is not taken, and the engine serves free ones meanwhile, an
+  // owner change first.
+  task automatic test_zero_beside();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    part_id_t busy_part = part_id_t'(1);
+    part_id_t free_part = part_id_t'(PARTS - 1);
+    slot_id_t busy_header = 9'd320;
+    slot_id_t free_header = 9'd330;
+    slot_id_t owner_header = 9'd340;
+    set_owner(busy_header, 2, 1'b1, busy_part);
+    set_owner(free_header, 1, 1'b1, free_part);
+    set_owner(owner_header, 3, 1'b1, free_part);
+    fill_record(SHARED, busy_part, busy_header, 2, KEY_KIND_P384);
+    fill_record(SHARED, free_part, free_header, 1, KEY_KIND_X25519);
+    claim_check(KEY_CLAIM_USE, busy_part, busy_header, 0, ST_OK, "user of the busy record");
+    claim_check(KEY_CLAIM_ZERO, busy_part, busy_header, 0, ST_OK, "claim of the busy record");
+    claim_check(KEY_CLAIM_ZERO, free_part, free_header, 0, ST_OK, "claim of the free record");
+
+    // the busy request is offered and not taken
+    @(negedge clk);
+    job_zero <= '{valid: 1'b1, part: busy_part, first: busy_header, length: 7'd2};
+    repeat (40) begin
+      @(negedge clk);
+      check("busy request not taken", 64'(job_zero_ready), 0);
+    end
+    check("engine idle beside the busy request", 64'(dut.state_q), 0);
+
+    // the free request is taken and ends while the busy one still waits
+    zeroize(1'b0, free_part, free_header, 1, response, cycles);
+    check("free zeroization ok", 64'(response.ok), 1);
+    zero_model(free_header, 1);
+    check("busy record still marked", 64'(dut.engine_busy[busy_header]), 1);
+
+    // an owner change of a busy record waits beside a free job request
+    fill_record(SHARED, free_part, owner_header, 3, KEY_KIND_RSA);
+    use_event(1'b1, owner_header);
+    fork
+      zeroize(1'b1, free_part, owner_header + 1, 1, response, cycles);
+      begin
+        repeat (10) @(negedge clk);
+        check("owner change waits for its user", 64'(owner_zero_ready), 0);
+        check("owner change marks its record", 64'(dut.engine_busy[owner_header]), 1);
+        fill_record(SHARED, free_part, free_header, 1, KEY_KIND_X25519);
+        claim_check(KEY_CLAIM_ZERO, free_part, free_header, 0, ST_OK, "second free claim");
+        begin
+          key_zero_rsp_t job_response;
+          int unsigned job_cycles;
+          zeroize(1'b0, free_part, free_header, 1, job_response, job_cycles);
+          check("job beside a waiting owner change ok", 64'(job_response.ok), 1);
+          zero_model(free_header, 1);
+        end
+        check("owner change still waits", 64'(owner_zero_rsp.done || owner_zero_ready), 0);
+
+        // once the owner change is free it goes before a free job request
+        fill_record(SHARED, free_part, free_header, 1, KEY_KIND_X25519);
+        claim_check(KEY_CLAIM_ZERO, free_part, free_header, 0, ST_OK, "third free claim");
+        @(negedge clk);
+        done_release <= '{valid: 1'b1, slot: owner_header, claim: KEY_CLAIM_USE};
+        use_model[owner_header]--;
+        @(negedge clk);
+        done_release <= '0;
+        job_zero <= '{valid: 1'b1, part: free_part, first: free_header, length: 7'd1};
+        #1;
+        check("owner change first", 64'(owner_zero_ready && !job_zero_ready), 1);
+        @(negedge clk);
+        job_zero <= '0;
+      end
+    join
+    check("owner change ok", 64'(response.ok), 1);
+    zero_model(owner_header + 1, 1);
+    valid_model[owner_header] = 1'b0;
+    zeroize(1'b0, free_part, free_header, 1, response, cycles);
+    check("job after the owner change ok", 64'(response.ok), 1);
+    zero_model(free_header, 1);
+
+    // the busy request is taken once its user ends
+    give_back(1'b1, KEY_CLAIM_USE, busy_header);
+    zeroize(1'b0, busy_part, busy_header, 2, response, cycles);
+    check("busy zeroization ok after its user", 64'(response.ok), 1);
+    zero_model(busy_header, 2);
   endtask
 
   // TESTS
@@ -840,6 +1053,7 @@ module tb_keystore;
     // zeroization waits for the jobs that use the record
     use_event(1'b1, first);
     use_event(1'b1, first);
+    claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_OK, "zeroization of a record in use");
     fork
       zeroize(1'b0, part, first, length, response, cycles);
       begin
@@ -1026,7 +1240,7 @@ module tb_keystore;
     lookup_check(part, first, 1'b1, 1'b0, 1'b0, "record after owner change");
   endtask
 
-  // An owner change that waits behind a job zeroization makes its record busy at once.
+  // An owner change that waits behind a running job zeroization makes its record busy at once.
   task automatic test_owner_waiting();
     key_zero_rsp_t job_response;
     key_zero_rsp_t owner_response;
@@ -1034,13 +1248,12 @@ module tb_keystore;
     int unsigned owner_cycles;
     part_id_t job_part = part_id_t'(2 % PARTS);
     part_id_t owner_part = part_id_t'(0);
-    set_owner(400, 1, 1'b1, job_part);
+    set_owner(400, 3, 1'b1, job_part);
     set_owner(410, 3, 1'b1, owner_part);
-    fill_record(SHARED, job_part, 400, 1, KEY_KIND_X25519);
+    fill_record(SHARED, job_part, 400, 3, KEY_KIND_P256);
     fill_record(SHARED, owner_part, 410, 3, KEY_KIND_RSA);
-    use_event(1'b1, 400);
     fork
-      zeroize(1'b0, job_part, 400, 1, job_response, job_cycles);
+      zeroize(1'b0, job_part, 400, 3, job_response, job_cycles);
       begin
         repeat (30) @(negedge clk);
         fork
@@ -1048,17 +1261,16 @@ module tb_keystore;
           begin
             repeat (3) @(negedge clk);
             check("owner change waits for the engine", 64'(owner_zero_ready), 0);
-            lookup_check(owner_part, 410, 1'b1, 1'b1, 1'b1,
+            lookup_check(owner_part, 410, 1'b1, 1'b0, 1'b1,
                          "record busy while its owner change waits");
             lookup_check(owner_part, 413, 1'b0, 1'b0, 1'b0, "slot past the record");
-            use_event(1'b0, 400);
           end
         join
       end
     join
     check("job zeroization ok", 64'(job_response.ok), 1);
     check("waiting owner zeroization ok", 64'(owner_response.ok), 1);
-    zero_model(400, 1);
+    zero_model(400, 3);
     zero_model(411, 1);
     valid_model[410] = 1'b0;
     check("record invalid after owner change", 64'(key_valid[410]), 0);
@@ -1189,6 +1401,8 @@ module tb_keystore;
     test_zero_claim();
     test_no_window();
     test_stale_flag();
+    test_overlap();
+    test_zero_beside();
     test_random(20000);
     test_reset_in_traffic(777);
     test_random(5000);

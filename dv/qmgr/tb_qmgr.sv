@@ -1042,6 +1042,11 @@ module tb_qmgr
   // Partition p owns slots 32p to 32p+31 and holds a valid 512-bit RSA record at 32p and one
   // ECC record of each curve at the offsets above.
   int zero_wait = 0;
+  bit zero_blocked[int];  // partitions whose zeroizations the stub holds back, as records in use
+  logic zero_ready_roll;
+
+  assign key_zero_ready = zero_ready_roll && zero_wait == 0
+      && !(key_zero_req.valid && zero_blocked.exists(int'(key_zero_req.part)));
 
   function automatic key_kind_e stub_kind(int offset);
     case (offset)
@@ -1067,7 +1072,7 @@ module tb_qmgr
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_lookup <= '0;
-      key_zero_ready <= 1'b0;
+      zero_ready_roll <= 1'b0;
       key_zero_rsp <= '0;
       zero_wait = 0;
     end else begin
@@ -1100,7 +1105,7 @@ module tb_qmgr
       if (key_done.valid && key_done.claim == KEY_CLAIM_USE) key_uses[int'(key_done.slot)]--;
 
       key_zero_rsp   <= '0;
-      key_zero_ready <= ($urandom % 2) == 0;
+      zero_ready_roll <= ($urandom % 2) == 0;
       if (key_zero_req.valid && key_zero_ready) begin
         if (key_zero_req.length != KEY_LEN_W'(RSA512_RECORD)) fail("zeroize length");
         zero_wait = 20 + ($urandom % 20);
@@ -2068,6 +2073,39 @@ module tb_qmgr
       hold_tags.delete();
       wait_all_done(100000);
       $display("qmgr: held ring head done at cycle %0d", cycle);
+    end
+
+    // Zeroizations whose records stay in use wait beside the others: the partition's later jobs,
+    // and another partition's zeroizations, complete meanwhile.
+    begin
+      int unsigned waiting[$];
+      int unsigned others[$];
+      int unsigned tag;
+      zero_blocked[PA] = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        build_job(PA, OP_KEY_ZEROIZE, 0, K_OK, 1'b0, tag);
+        waiting.push_back(tag);
+      end
+      build_job(PA, OP_RSA_MODEXP, 512, K_OK, 1'b0, tag);
+      others.push_back(tag);
+      for (int p = 0; p < PARTS; p++) begin
+        if (p != PA) begin
+          build_job(p, OP_KEY_ZEROIZE, 0, K_OK, 1'b0, tag);
+          others.push_back(tag);
+          build_job(p, OP_KEY_ZEROIZE, 0, K_OK, 1'b0, tag);
+          others.push_back(tag);
+          build_job(p, OP_RSA_CRT_SIGN, 512, K_OK, 1'b0, tag);
+          others.push_back(tag);
+          ring_doorbell(p);
+        end
+      end
+      ring_doorbell(PA);
+      wait_cycles(6000);
+      foreach (others[k]) if (!jobs[others[k]].done) fail("job held behind a waiting zeroization");
+      foreach (waiting[k]) if (jobs[waiting[k]].done) fail("zeroization of a record in use ended");
+      zero_blocked.delete();
+      wait_all_done(20000);
+      $display("qmgr: zeroizations beside a waiting one done at cycle %0d", cycle);
     end
 
     // FINAL CHECKS

@@ -472,6 +472,7 @@ package srg_pkg;
     logic                 valid;    // a complete record starts here
     logic                 busy;     // zeroization pending or running on the record
     logic                 writing;  // an import or generation holds the record
+    logic                 overlap;  // a write claim's range meets another record
     logic                 granted;  // the claim was taken
     key_kind_e            kind;
     logic [KEY_LEN_W-1:0] length;

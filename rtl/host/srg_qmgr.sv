@@ -168,7 +168,6 @@ module srg_qmgr
   job_move_t                                  check_done;
   job_rec_t                                   rec;
   logic                                       zero_push_valid;
-  logic                                       zero_push_ready;
   logic        [KEY_LEN_W-1:0]                zero_length;
   job_ref_t                                   zero_done;
   status_e                                    zero_status;
@@ -298,7 +297,6 @@ module srg_qmgr
       .done_o              (check_done),
       .rec_o               (rec),
       .zero_valid_o        (zero_push_valid),
-      .zero_ready_i        (zero_push_ready),
       .zero_length_o       (zero_length),
       .busy_o              (validate_busy),
       .busy_part_o         (validate_part)
@@ -407,7 +405,6 @@ module srg_qmgr
       .rst_ni          (rst_ni),
       .part_reset_i    (part_reset_i),
       .push_valid_i    (zero_push_valid),
-      .push_ready_o    (zero_push_ready),
       .push_part_i     (check_done.part),
       .push_job_i      (check_done.job),
       .push_slot_i     (rec.key_slot),

@@ -34,7 +34,6 @@ module srg_qmgr_validate
     output job_move_t                 done_o,
     output job_rec_t                  rec_o,
     output logic                      zero_valid_o,
-    input  logic                      zero_ready_i,
     output logic      [KEY_LEN_W-1:0] zero_length_o,
     output logic                      busy_o,
     output part_id_t                  busy_part_o
@@ -66,6 +65,7 @@ module srg_qmgr_validate
   host_word_t [DESC_WORDS-1:0] words_q;
   logic                        cost_done_q;
   logic       [ KEY_LEN_W-1:0] key_length_q;
+  logic       [ KEY_LEN_W-1:0] record_length_q;  // slots the record to be written takes
   logic       [ KEY_LEN_W-1:0] lookup_offset_q;
   slot_id_t                    lookup_slot_q;
   status_e                     header_status_q;
@@ -350,6 +350,7 @@ module srg_qmgr_validate
 
     if (!key_lookup_i.owned || key_lookup_i.busy) state_status = ST_KEY_SLOT;
     else if (key_lookup_i.writing) state_status = ST_KEY_STATE;
+    else if (op_record_write && key_lookup_i.overlap) state_status = ST_KEY_SLOT;
     else if (!op_record_write && !key_lookup_i.valid) state_status = ST_KEY_SLOT;
     else state_status = ST_OK;
 
@@ -373,7 +374,7 @@ module srg_qmgr_validate
     header_status = (lookup_offset_q == '0) ? key_status : header_status_q;
     range_refused = range_refused_q || (lookup_offset_q != '0 && !key_lookup_i.owned);
     lookup_last = !op_record_write || header_status != ST_OK
-        || (lookup_offset_q + 1'b1 >= record_length);
+        || (lookup_offset_q + 1'b1 >= record_length_q);
     if (header_status != ST_OK) record_status = header_status;
     else if (range_refused) record_status = ST_KEY_SLOT;
     else if (!window_ok) record_status = ST_WINDOW;
@@ -406,8 +407,7 @@ module srg_qmgr_validate
   logic finish;
 
   assign abort = (state_q != V_IDLE) && part_reset_i[PartW'(part_q)];
-  assign finish = (state_q == V_DONE) && !abort
-      && !(status_q == ST_OK && op_zeroize && !zero_ready_i);
+  assign finish = (state_q == V_DONE) && !abort;
   assign check_ready_o = (state_q == V_IDLE) && rst_ni;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -425,6 +425,7 @@ module srg_qmgr_validate
       cost_q <= '0;
       entropy_words_q <= '0;
       key_length_q <= '0;
+      record_length_q <= '0;
       lookup_offset_q <= '0;
       lookup_slot_q <= '0;
       header_status_q <= ST_OK;
@@ -480,6 +481,7 @@ module srg_qmgr_validate
             dst0_words_q <= words_t'(dst0_words);
             dst1_words_q <= words_t'(dst1_words);
             lookup_slot_q <= desc.key_slot;
+            record_length_q <= record_length;
             state_q <= (check_status == ST_OK && op_keyed) ? V_LOOKUP : V_WAIT;
           end
           V_LOOKUP: state_q <= V_LOOKUP_RSP;
@@ -520,7 +522,7 @@ module srg_qmgr_validate
           part: part_q,
           slot: lookup_slot_q,
           claim: (lookup_offset_q == '0) ? claim : KEY_CLAIM_NONE,
-          length: record_length
+          length: record_length_q
       };
 
   // A claim goes back when the job is turned down after its lookup or its partition is reset.
@@ -533,7 +535,7 @@ module srg_qmgr_validate
           slot: desc.key_slot,
           claim: claim
       };
-  assign zero_valid_o = (state_q == V_DONE) && !abort && status_q == ST_OK && op_zeroize;
+  assign zero_valid_o = finish && status_q == ST_OK && op_zeroize;
   assign zero_length_o = key_length_q;
   assign busy_o = (state_q != V_IDLE);
   assign busy_part_o = part_q;

@@ -122,7 +122,7 @@ module srg_keystore
   key_claim_e                 grant_claim_q;
   slot_id_t                   grant_slot_q;
   length_t                    grant_length_q;
-  logic                       grant_length_ok_q;  // no install took the length write
+  logic                       grant_length_ok_q;  // no install of the slot took the length write
   logic                       grant_void_q;  // the partition was cleared in the grant cycle
   logic                       install_q;
   logic                       install_sets_valid_q;  // no engine cleared the slot meanwhile
@@ -190,6 +190,7 @@ module srg_keystore
   logic                          engine_active;
   logic                          engine_issue;
   logic                          engine_last;
+  logic        [  NUM_SLOTS-1:0] engine_here;  // the engine has taken the record
 
   assign record_free = !has_record_q || (quiet[record_q] && !writing[record_q]);
   assign engine_active = (state_q == ZERO_WRITE) || (state_q == ZERO_READ);
@@ -327,22 +328,24 @@ module srg_keystore
 
   // COVERING RECORD
   // An owner change names any slot. The record that holds it starts at the nearest valid or
-  // writing header at or below the slot. The search takes two cycles (target, then header), so
-  // the engine spends ZERO_SEEK on it. While the engine is busy elsewhere the search follows an
-  // owner change that still waits, so its record reads busy two cycles after the request.
-  logic     engine_searching;
-  slot_id_t cover_target_q;
-  logic     cover_request_q;  // the target belongs to a waiting owner change
-  logic     cover_found;
-  slot_id_t cover_header;
-  logic     cover_found_q;
-  slot_id_t cover_header_q;
-  slot_id_t cover_slot_q;  // the target the header was found for
-  logic     cover_pending_q;
-  logic     cover_holds;
-  logic     owner_waiting;
-
-  assign engine_searching = (state_q == ZERO_SEEK) || (state_q == ZERO_FIND);
+  // writing header at or below the slot. The search takes two cycles (target, then header), after
+  // which the waiting owner change marks the record, clears its valid bit and keeps the header
+  // until the engine takes it. The request stays unchanged until it is taken.
+  slot_id_t                 cover_target_q;
+  logic                     cover_found;
+  slot_id_t                 cover_header;
+  logic                     cover_found_q;
+  slot_id_t                 cover_header_q;
+  slot_id_t                 cover_slot_q;  // the target the header was found for
+  logic                     cover_holds;
+  logic     [          1:0] owner_age_q;  // cycles the owner change has waited, up to two
+  logic                     owner_mark;  // the search has ended for the waiting owner change
+  logic                     mark_holds;  // the record found still holds the slot
+  logic                     accept_owner;
+  logic                     owner_marked_q;
+  logic                     owner_has_q;  // a record holds the owner change's slot
+  slot_id_t                 owner_record_q;
+  logic     [NUM_SLOTS-1:0] owner_here;
 
   // The highest candidate is found by a binary tree, because a loop that keeps the last match
   // synthesizes to a chain through every slot. Node n has the children 2n and 2n+1, and the leaves
@@ -372,35 +375,65 @@ module srg_keystore
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cover_target_q <= '0;
-      cover_request_q <= 1'b0;
-      cover_found_q <= 1'b0;
+      cover_found_q  <= 1'b0;
       cover_header_q <= '0;
-      cover_slot_q <= '0;
-      cover_pending_q <= 1'b0;
+      cover_slot_q   <= '0;
     end else begin
-      cover_target_q <= engine_searching ? zero_first_q : owner_zero_req_i.first;
-      cover_request_q <= !engine_searching && owner_zero_req_i.valid;
-      cover_found_q <= cover_found;
+      cover_target_q <= owner_zero_req_i.first;
+      cover_found_q  <= cover_found;
       cover_header_q <= cover_header;
-      cover_slot_q <= cover_target_q;
-      cover_pending_q <= cover_request_q;
+      cover_slot_q   <= cover_target_q;
     end
   end
 
   assign cover_holds = cover_found_q && ({1'b0, cover_header_q} + SLOT_COUNT_W'(record_length(
       cover_header_q
   )) > {1'b0, cover_slot_q});
-  assign owner_waiting = cover_pending_q && owner_zero_req_i.valid && !owner_zero_ready_o &&
-      cover_holds;
+  assign owner_mark = owner_zero_req_i.valid && owner_age_q == 2'd2 && !owner_marked_q;
+  assign mark_holds = cover_holds && (record_valid[cover_header_q] || writing[cover_header_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_age_q <= '0;
+      owner_marked_q <= 1'b0;
+      owner_has_q <= 1'b0;
+      owner_record_q <= '0;
+    end else begin
+      if (!owner_zero_req_i.valid || accept_owner) begin
+        owner_age_q <= '0;
+      end else if (owner_age_q != 2'd2) begin
+        owner_age_q <= owner_age_q + 1'b1;
+      end
+      if (owner_mark) begin
+        owner_marked_q <= 1'b1;
+        owner_has_q <= mark_holds;
+        owner_record_q <= cover_header_q;
+      end
+      if (accept_owner) begin
+        owner_marked_q <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_engine_record
+    assign engine_here[s] = state_q != ZERO_IDLE && has_record_q && record_q == slot_id_t'(s);
+    assign owner_here[s]  = owner_marked_q && owner_has_q && owner_record_q == slot_id_t'(s);
+  end
 
   // ZEROIZATION ENGINE
+  // Waiting requests sit beside the engine, and it takes one only once its record is free, the
+  // owner change first. A job request that is not taken may be withdrawn for another.
   logic engine_in_flight;  // an engine access still before its response
-  logic accept_owner;
+  logic owner_free;
+  logic job_free;
   logic accept_job;
   logic range_bad;
 
-  assign owner_zero_ready_o = rst_ni && (state_q == ZERO_IDLE);
-  assign job_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && !owner_zero_req_i.valid;
+  assign owner_free = !owner_has_q || (quiet[owner_record_q] && !writing[owner_record_q]);
+  assign job_free = quiet[job_zero_req_i.first] && !writing[job_zero_req_i.first];
+  assign owner_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && owner_marked_q && owner_free;
+  assign job_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && !(owner_marked_q && owner_free)
+      && job_free;
   assign accept_owner = owner_zero_req_i.valid && owner_zero_ready_o;
   assign accept_job = job_zero_req_i.valid && job_zero_ready_o;
   assign range_bad = ({1'b0, zero_first_q} + SLOT_COUNT_W'(zero_length_q) > SLOT_COUNT_W'(NUM_SLOTS))
@@ -434,7 +467,8 @@ module srg_keystore
             word_q <= '0;
             refused_q <= 1'b0;
             mismatch_q <= 1'b0;
-            has_record_q <= 1'b0;
+            record_q <= accept_owner ? owner_record_q : job_zero_req_i.first;
+            has_record_q <= accept_owner ? owner_has_q : zero_claimed[job_zero_req_i.first];
             state_q <= ZERO_SEEK;
           end
         end
@@ -447,13 +481,7 @@ module srg_keystore
           if (range_bad) begin
             refused_q <= 1'b1;
             state_q   <= ZERO_DONE;
-          end else if (from_owner_q) begin
-            record_q <= cover_header_q;
-            has_record_q <= cover_holds;
-            state_q <= ZERO_WAIT;
           end else begin
-            record_q <= zero_first_q;
-            has_record_q <= 1'b1;
             state_q <= ZERO_WAIT;
           end
         end
@@ -522,18 +550,67 @@ module srg_keystore
   end
 
   // RECORD STATE
+  logic [NUM_SLOTS-1:0] kg_here;  // a key-generation context holds the record
+
   always_comb begin
     writing = '0;
+    kg_here = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      writing[s] = record_held[s];
       for (int p = 0; p < NUM_PARTS; p++) begin
-        writing[s] |= kg_hold_q[p] && kg_slot_q[p] == slot_id_t'(s);
+        kg_here[s] |= kg_hold_q[p] && kg_slot_q[p] == slot_id_t'(s);
       end
-      engine_busy[s] = zero_claimed[s]
-          || (state_q != ZERO_IDLE && has_record_q && record_q == slot_id_t'(s))
-          || (owner_waiting && cover_header_q == slot_id_t'(s));
+      writing[s] = record_held[s] || kg_here[s];
     end
   end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_engine_busy
+    assign engine_busy[s] = zero_claimed[s] || engine_here[s] || owner_here[s]
+        || (owner_mark && mark_holds && cover_header_q == slot_id_t'(s));
+  end
+
+  // RECORD OVERLAP
+  // A write claim at header K of length L meets another record when a live header h other than K
+  // lies below K + L and its record reaches past K. Every header has its own comparator on the
+  // registered table, and the grant and install that are not yet in the table have one each. A
+  // record counts as live while it is valid, written, zeroized or still read by counted users.
+  logic [NUM_SLOTS-1:0] live;  // live in the registered table
+  logic [NUM_SLOTS-1:0] overlap_here;
+  logic [SLOT_COUNT_W:0] claim_end;
+  logic grant_overlap;
+  logic install_overlap;
+  logic lookup_overlap;
+
+  function automatic logic meets(slot_id_t header, length_t length, slot_id_t first,
+                                 logic [SLOT_COUNT_W:0] last_end);
+    return header != first && {2'b0, header} < last_end
+        && {2'b0, header} + (SLOT_COUNT_W + 1)'(length) > {2'b0, first};
+  endfunction
+
+  assign claim_end = {2'b0, lookup_i.slot} + (SLOT_COUNT_W + 1)'(lookup_i.length);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_overlap
+    assign live[s] = valid_q[s] || hold_q[s] || kg_here[s] || zero_claimed[s] || engine_here[s]
+        || owner_here[s] || !quiet[s];
+    assign overlap_here[s] = live[s] && meets(slot_id_t'(s), length_q[s], lookup_i.slot, claim_end);
+  end
+
+  assign grant_overlap = grant_q && !grant_void_q && grant_claim_q == KEY_CLAIM_WRITE && meets(
+      grant_slot_q, grant_length_q, lookup_i.slot, claim_end
+  );
+  assign install_overlap = install_q && install_sets_valid_q && meets(
+      install_slot_q, install_length_q, lookup_i.slot, claim_end
+  );
+  assign lookup_overlap = (|overlap_here) || grant_overlap || install_overlap;
+
+  // A writer is also kept off the slot of a waiting owner change, from the cycle the request
+  // comes and before its search has found the record, and off the range the engine works on,
+  // which for an owner change may hold no record.
+  logic zero_range_hit;
+
+  assign zero_range_hit = lookup_i.claim == KEY_CLAIM_WRITE && ((owner_zero_req_i.valid
+      && owner_zero_req_i.first >= lookup_i.slot && {2'b0, owner_zero_req_i.first} < claim_end)
+      || (state_q != ZERO_IDLE && {2'b0, zero_first_q} < claim_end
+      && {2'b0, zero_first_q} + (SLOT_COUNT_W + 1)'(zero_length_q) > {2'b0, lookup_i.slot}));
 
   // CLAIM
   // The test of the record happens in the lookup cycle and its grant is seen by every reader from
@@ -555,9 +632,9 @@ module srg_keystore
     for (int p = 0; p < NUM_PARTS; p++) begin
       lookup_writing |= kg_hold_q[p] && kg_slot_q[p] == lookup_i.slot;
     end
-    lookup_busy = zero_claimed[lookup_i.slot]
-        || (state_q != ZERO_IDLE && has_record_q && record_q == lookup_i.slot)
-        || (owner_waiting && cover_header_q == lookup_i.slot);
+    lookup_busy = zero_claimed[lookup_i.slot] || engine_here[lookup_i.slot]
+        || owner_here[lookup_i.slot]
+        || (owner_mark && mark_holds && cover_header_q == lookup_i.slot) || zero_range_hit;
   end
 
   assign lookup_free = lookup_owned && !lookup_writing && !lookup_busy;
@@ -565,7 +642,7 @@ module srg_keystore
   always_comb begin
     unique case (lookup_i.claim)
       KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && record_valid[lookup_i.slot];
-      KEY_CLAIM_WRITE: granted = lookup_free;
+      KEY_CLAIM_WRITE: granted = lookup_free && !lookup_overlap;
       default: granted = 1'b0;
     endcase
     granted = granted && lookup_i.valid;
@@ -576,9 +653,19 @@ module srg_keystore
   logic zero_taken;
 
   assign install_ok = install_i.valid && owner_i[install_i.slot].assigned &&
-      (owner_i[install_i.slot].owner == install_i.part) &&
-      !(state_q != ZERO_IDLE && has_record_q && record_q == install_i.slot);
+      (owner_i[install_i.slot].owner == install_i.part) && !engine_here[install_i.slot] &&
+      !owner_here[install_i.slot];
   assign zero_taken = (state_q == ZERO_FIND) && !from_owner_q;
+
+  // A write claim keeps the old length when it is longer and the old record is valid or still
+  // read, so that no neighbour writer is granted over slots that its users read.
+  length_t claim_length;
+  logic    claim_keeps_old;
+
+  assign claim_keeps_old = (record_valid[lookup_i.slot] || !quiet[lookup_i.slot]) && record_length(
+      lookup_i.slot
+  ) > lookup_i.length;
+  assign claim_length = claim_keeps_old ? record_length(lookup_i.slot) : lookup_i.length;
 
   // A partition clear in the grant cycle voids the claim but not the grant's valid bit and length.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -594,19 +681,20 @@ module srg_keystore
       grant_void_q <= part_clear_i[PART_W'(lookup_i.part)];
       grant_claim_q <= lookup_i.claim;
       grant_slot_q <= lookup_i.slot;
-      grant_length_q <= lookup_i.length;
-      grant_length_ok_q <= !install_ok;
+      grant_length_q <= claim_length;
+      grant_length_ok_q <= !(install_ok && install_i.slot == lookup_i.slot);
     end
   end
 
-  // An engine that clears the installed slot in the install cycle wins over the install.
-  logic     engine_clears;
-  slot_id_t engine_clear_slot;
+  // An engine or owner change that clears the installed slot in the install cycle wins over the
+  // install.
+  logic find_clears;
+  logic write_clears;
+  logic mark_clears;
 
-  assign engine_clears = (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad))
-      || (engine_issue && state_q == ZERO_WRITE && word_q == '0);
-  assign engine_clear_slot = (state_q == ZERO_FIND) ?
-      (from_owner_q ? cover_header_q : zero_first_q) : engine_slot;
+  assign find_clears  = (state_q == ZERO_FIND) && has_record_q && (from_owner_q || !range_bad);
+  assign write_clears = engine_issue && state_q == ZERO_WRITE && word_q == '0;
+  assign mark_clears  = owner_mark && mark_holds;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -617,7 +705,9 @@ module srg_keystore
       install_length_q <= '0;
     end else begin
       install_q <= install_ok;
-      install_sets_valid_q <= !(engine_clears && engine_clear_slot == install_i.slot);
+      install_sets_valid_q <= !(find_clears && record_q == install_i.slot)
+          && !(write_clears && engine_slot == install_i.slot)
+          && !(mark_clears && cover_header_q == install_i.slot);
       install_slot_q <= install_i.slot;
       install_kind_q <= install_i.kind;
       install_length_q <= install_i.length;
@@ -665,10 +755,13 @@ module srg_keystore
       end
 
       valid_q <= record_valid;
-      if (state_q == ZERO_FIND && (from_owner_q ? cover_holds : !range_bad)) begin
-        valid_q[from_owner_q?cover_header_q : zero_first_q] <= 1'b0;
+      if (mark_clears) begin
+        valid_q[cover_header_q] <= 1'b0;
       end
-      if (engine_issue && state_q == ZERO_WRITE && word_q == '0) begin
+      if (find_clears) begin
+        valid_q[record_q] <= 1'b0;
+      end
+      if (write_clears) begin
         valid_q[engine_slot] <= 1'b0;
       end
     end
@@ -725,6 +818,7 @@ module srg_keystore
       lookup_q.valid <= record_valid[lookup_i.slot];
       lookup_q.busy <= lookup_busy;
       lookup_q.writing <= lookup_writing;
+      lookup_q.overlap <= lookup_i.claim == KEY_CLAIM_WRITE && lookup_overlap;
       lookup_q.granted <= granted;
       lookup_q.kind <= record_valid[lookup_i.slot] ? record_kind(lookup_i.slot) : KEY_KIND_NONE;
       lookup_q.length <= record_valid[lookup_i.slot] ? record_length(lookup_i.slot) : '0;
@@ -789,12 +883,12 @@ module srg_keystore
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == ZERO_WRITE || state_q == ZERO_READ) && has_record_q |->
       quiet[record_q] && !writing[record_q]);
-  a_job_zero_stable :
+  a_engine_takes_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_zero_req_i.valid && !job_zero_ready_o |=> job_zero_req_i.valid &&
-      $stable(
-      job_zero_req_i
-  ));
+    state_q == ZERO_IDLE ##1 state_q == ZERO_SEEK |-> record_free);
+  a_writer_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    granted && lookup_i.claim == KEY_CLAIM_WRITE |-> !lookup_overlap);
   a_owner_zero_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     owner_zero_req_i.valid && !owner_zero_ready_o |=> owner_zero_req_i.valid &&
