@@ -141,23 +141,17 @@ module keystore_formal
   endfunction
 
   // REQUESTERS
-  // Cores ask on their own phase, slots stay inside the small store, and zeroization requests
-  // hold until taken.
-  key_zero_req_t job_zero_q;
+  // Cores ask on their own phase and slots stay inside the small store. An owner change holds
+  // until taken, and a job zeroization may be withdrawn for another.
   key_zero_req_t owner_zero_q;
-  logic          job_zero_wait_q;
   logic          owner_zero_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_zero_q <= '0;
       owner_zero_q <= '0;
-      job_zero_wait_q <= 1'b0;
       owner_zero_wait_q <= 1'b0;
     end else begin
-      job_zero_q <= job_zero_req_i;
       owner_zero_q <= owner_zero_req_i;
-      job_zero_wait_q <= job_zero_req_i.valid && !job_zero_ready;
       owner_zero_wait_q <= owner_zero_req_i.valid && !owner_zero_ready;
     end
   end
@@ -175,7 +169,6 @@ module keystore_formal
     assume (kg_claim_i.slot < NumSlots);
     assume (job_zero_req_i.first < NumSlots && job_zero_req_i.length == 1);
     assume (owner_zero_req_i.first < NumSlots && owner_zero_req_i.length == 1);
-    if (job_zero_wait_q) assume (job_zero_req_i == job_zero_q);
     if (owner_zero_wait_q) assume (owner_zero_req_i == owner_zero_q);
 `ifdef ZERO_ONLY
     // Zeroization alone, so that the bounded run reaches the end of a whole range.
@@ -440,6 +433,28 @@ module keystore_formal
   end
 
   logic [NumSlots-1:0] writing_model;
+  logic [NumSlots-1:0] record_here;  // live in the table, or by a grant or install not yet in it
+  int unsigned record_end[NumSlots];
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      logic granted_here;
+      logic installed_here;
+      granted_here = dut.grant_q && !dut.grant_void_q && dut.grant_claim_q == KEY_CLAIM_WRITE
+          && dut.grant_slot_q == slot_id_t'(s);
+      installed_here = dut.install_q && dut.install_sets_valid_q
+          && dut.install_slot_q == slot_id_t'(s);
+      record_here[s] = dut.live[s] || granted_here || installed_here;
+      record_end[s] = s;
+      if (dut.live[s]) record_end[s] = s + 32'(dut.length_q[s]);
+      if (granted_here && s + 32'(dut.grant_length_q) > record_end[s]) begin
+        record_end[s] = s + 32'(dut.grant_length_q);
+      end
+      if (installed_here && s + 32'(dut.install_length_q) > record_end[s]) begin
+        record_end[s] = s + 32'(dut.install_length_q);
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -449,6 +464,25 @@ module keystore_formal
   end
 
 `ifdef CLAIMS
+  // The queue manager offers only a record that a KEY_ZEROIZE has claimed.
+  always_comb begin
+    if (job_zero_req_i.valid) assume (pending_q[job_zero_req_i.first[1:0]]);
+  end
+
+  // The writer that holds a record installs it, at most at the record's present length.
+  logic [KEY_LEN_W-1:0] install_limit;
+
+  always_comb begin
+    install_limit = dut.length_q[install_i.slot[1:0]];
+    if (dut.grant_q && dut.grant_claim_q == KEY_CLAIM_WRITE && dut.grant_slot_q == install_i.slot)
+      install_limit = dut.grant_length_q;
+    if (dut.install_q && dut.install_slot_q == install_i.slot) install_limit = dut.install_length_q;
+    if (install_i.valid) begin
+      assume (writing_model[install_i.slot[1:0]] && users_q[install_i.slot[1:0]] == '0);
+      assume (install_i.length <= install_limit);
+    end
+  end
+
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     always_comb begin
       if (rst_ni) begin
@@ -482,11 +516,32 @@ module keystore_formal
     end
   end
 
+  // records never overlap
+  for (genvar a = 0; a < NumSlots; a++) begin : g_lower
+    for (genvar b = a + 1; b < NumSlots; b++) begin : g_upper
+      always_comb begin
+        if (rst_ni) begin
+          records_apart : assert (!(record_here[a] && record_here[b] && record_end[a] > b));
+        end
+      end
+    end
+  end
+
   // helper invariants for the induction
   always_comb begin
     if (rst_ni) begin
       engine_state_known : assert (dut.state_q <= EngineDone);
+      grant_length_kept :
+      assert (!(dut.grant_q && dut.grant_claim_q == KEY_CLAIM_WRITE) || dut.grant_length_ok_q);
       record_in_store : assert (dut.record_q < NumSlots && dut.zero_first_q < NumSlots);
+      owner_record_in_store :
+      assert (dut.owner_record_q < NumSlots && dut.cover_header_q < NumSlots);
+      claim_in_store : assert (dut.grant_slot_q < NumSlots && dut.install_slot_q < NumSlots);
+      // requests here are one slot long, so the engine writes the slot it was given
+      engine_one_slot :
+      assert ((dut.zero_length_q == 1 || dut.state_q == 3'd0) && dut.offset_q == 0);
+      engine_on_record : assert (!dut.has_record_q || dut.record_q == dut.zero_first_q
+                                 || dut.from_owner_q);
     end
   end
 
