@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L9. Each row gives the failing case, its severity, the fix now in the design, and the
+cases L1 to L11. Each row gives the failing case, its severity, the fix now in the design, and the
 test or run that covers it. "Not yet" means the covering test does not exist in this release.
 
 .. list-table::
@@ -310,3 +310,25 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - minor
      - The merged write value and the addressed owner are taken in the APB setup phase.
      - ``test-regs``; the layout has not been run since
+   * - L10
+     - A partition holds a P-521 record at H with a signature running on it and imports a record
+       at H + 2. The writer's claim finds no user on H + 2, so the import writes slots that the
+       signature still reads, and a later zeroization of either record clears words of the other.
+     - serious
+     - A write claim is refused with ``KEY_SLOT`` when its range meets another record that is
+       valid, written, zeroized or still read by counted users, tested in the claim cycle by one
+       comparator per header and one each for the grant and install not yet in the table. A writer
+       is also kept off the slot of a waiting owner change and off the range the engine works on.
+     - ``test-keystore`` (``test_overlap``); ``formal-keystore`` (``records_apart``, by induction);
+       ``test-top`` (``kr_overlap_ecc_user_first``, ``kr_overlap_ecc_writer_first``,
+       ``kr_overlap_rsa_user_first``, ``kr_overlap_rsa_writer_first``, ``kr_overlap_zeroize``)
+   * - L11
+     - Validated ``KEY_ZEROIZE`` jobs queued in a four-entry FIFO, and the key store's engine waited
+       on the head's record until its users ended. One partition's zeroization behind an RSA-4096
+       signature held back every other partition's, and a full FIFO stalled the validator.
+     - serious
+     - Each validated ``KEY_ZEROIZE`` waits in its own job entry. The queue manager offers them in
+       round robin by partition, and the key store takes one, the owner change first, only when
+       its record has no user and no writer.
+     - ``test-keystore`` (``test_zero_beside``); ``test-qmgr`` (zeroizations beside a waiting
+       one); ``test-top`` (``kr_zeroize_beside``)

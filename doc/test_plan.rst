@@ -253,12 +253,13 @@ sections of its own modules, apart from ``rr_pick_first``, which only the proof 
      - every record's user count, writer hold and zeroization mark equal a shadow kept from the
        claims and releases, a user is granted only on a valid record that no writer holds, a writer
        only on a record that no writer holds and no zeroization names, the engine writes and reads
-       a record only while it has no user and no writer, and a context's quiet input follows the
-       count of its own record
+       a record only while it has no user and no writer, a context's quiet input follows the
+       count of its own record, and no two records that are valid, written, zeroized or read by
+       counted users overlap (``records_apart``)
 
 The run times below were measured on a shared machine under heavy load (a load average of about
-27 on eight processors), by one ``make -j2 formal`` for the scheduler and the queue manager and
-task by task for the key store.
+27 on eight processors), by one ``make -j2 formal`` for the scheduler and the queue manager, and
+by one ``make formal-keystore`` for the key store (a load average of about 30).
 
 .. list-table::
    :header-rows: 1
@@ -290,19 +291,19 @@ task by task for the key store.
      - 228 s
    * - ``keystore`` own
      - passed, induction at depth 6
-     - 11 s
+     - 33 s
    * - ``keystore`` data
      - passed, depth 24
-     - 149 s
+     - 178 s
    * - ``keystore`` cover
      - both covers reached (step 5)
-     - 18 s
+     - 15 s
    * - ``keystore`` claim
      - passed, induction at depth 4
-     - 14 s
+     - 8 s
    * - ``keystore`` zero
      - passed, depth 40
-     - 493 s
+     - 1,087 s
 
 Two faults planted in copies of the scheduler show that its proof has teeth. A round-robin pick
 that ignores the credit check fails ``deficit_bounded`` at step 12 of a bounded run, and a second
@@ -314,10 +315,11 @@ queue manager's ring unit, fails ``no_completion_without_descriptor`` and ``no_j
 
 A write that lands in a slot whose partition does not own it, planted in a copy of the key store,
 fails ``read_returns_last_write`` of the ``data`` task in 3 seconds. An engine that ignores the use
-count, planted the same way, fails ``engine_after_users`` of the ``claim`` task. Before the drain
-of the zeroization engine waited for every read in the pipeline, the ``zero`` task found a stuck
-word that a zeroization reported as cleared when its reads came closer together than the frame
-spaces them.
+count, planted the same way, fails ``engine_after_users`` of the ``claim`` task, and a write claim
+granted without the overlap test fails ``records_apart`` at step 3 of its base case. Before the
+drain of the zeroization engine waited for every read in the pipeline, the ``zero`` task found a
+stuck word that a zeroization reported as cleared when its reads came closer together than the
+frame spaces them.
 
 The harnesses keep to these rules of the environment:
 
@@ -382,8 +384,13 @@ We note these limits:
   The word model with traffic on every port is proved to depth 24 only.
 - The ``claim`` task assumes what the queue manager and the key generator guarantee: a claim is
   given back only by the unit that holds it and only once, a context claims only a record that
-  its validated request holds, and a partition's claims are cleared only after its reset. The
-  import's wait before staging is outside the key store and is not part of the proof.
+  its validated request holds, a partition's claims are cleared only after its reset, a
+  zeroization is offered only for a record that a ``KEY_ZEROIZE`` has claimed, and a record is
+  installed only by its writer, once its users have ended, at no more than its present length.
+  The import's wait before staging is outside the key store and is not part of the proof. Its
+  zeroization requests are one slot long, as in the ``zero`` task.
+- The same non-overlap property runs as concurrent SVA in the key store's testbench
+  (``records_apart`` in ``dv/keystore/keystore_props.sv``) over all 512 slots.
 
 Coverage
 --------

@@ -62,8 +62,9 @@ SG13G2 process at 96 MHz.
   exponents and coefficient.
 - Key store of 512 slots of 512 bits on a five-cycle frame, with per-slot ownership, zeroization
   checked by read-back, and owner changes that zeroize before the new owner takes effect. Every
-  keyed job claims its record at validation, and imports, generations and zeroizations wait for
-  the record's users to finish before they write it.
+  keyed job claims its record at validation, records never overlap, and imports, generations and
+  zeroizations wait for the record's users to finish before they write it. Zeroizations wait side
+  by side, and the one engine takes whichever record is free.
 - Entropy intake with a health-failure latch and per-core buffers; sticky alarm with global and
   per-partition causes.
 
@@ -105,7 +106,7 @@ Every figure below names the make target that measured it.
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.45 ns slack (synthesis estimate), 89k cells | `make synth-keystore` |
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.13 ns slack (synthesis estimate), 97k cells | `make synth-qmgr` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions | `make formal-sched` |
-| Queue manager exactly-once, key store ownership and record claims | proved | queue manager bounded to depth 33 with one ring record reached, its burst, hold and reset rules proved by PDR; key store ownership and record claims by induction, zeroization bounded to depth 40 | `make formal` |
+| Queue manager exactly-once, key store ownership and record claims | proved | queue manager bounded to depth 33 with one ring record reached, its burst, hold and reset rules proved by PDR; key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
@@ -190,12 +191,15 @@ cycles (`make test-divstep`).
 - While an `RSA_KEYGEN` runs, its e word stays staged, and staging is freed in placement order, so
   the partition's later jobs can stage at most 191 more words until the generation completes.
   Other partitions are not affected.
-- An import or a key generation claims only the record at its header slot. A write into slots of
-  another record of the same partition, whose header lies elsewhere, is not held against that
-  record's users. A job's key is not checked again at dispatch or at the core's first read,
-  because a counted job always finds its record unwritten, which `srg_top` asserts in simulation.
-- A zeroization or an owner change waits for its record's users while it holds the one
-  zeroization engine, so other partitions' zeroizations wait behind it.
+- A job's key is not checked again at dispatch or at the core's first read, because a counted job
+  always finds its record unwritten, which `srg_top` asserts in simulation.
+- A write claim at a record's header with a shorter length keeps the old length as the record's
+  reach until the new record is installed, so that the old record's users keep their slots. A
+  writer of another record over the old tail completes with `KEY_SLOT` until then, where the
+  specification would grant it once the old users have ended.
+- The queue manager offers one waiting `KEY_ZEROIZE` to the key store per cycle and moves on when
+  it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
+  zeroization before the engine takes it.
 - The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
   flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` in `make
   test-top`). No fault in the coordinate data is simulated, and the transaction-level model
