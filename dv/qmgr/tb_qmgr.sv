@@ -2103,7 +2103,25 @@ module tb_qmgr
       wait_cycles(6000);
       foreach (others[k]) if (!jobs[others[k]].done) fail("job held behind a waiting zeroization");
       foreach (waiting[k]) if (jobs[waiting[k]].done) fail("zeroization of a record in use ended");
+
+      // a partition reset drops the waiting zeroizations, and the partition works again after it
+      part_reset[PA] <= 1'b1;
+      reset_part = PA;
+      reset_cycle = cycle;
+      host_active[PA] = 1'b0;
+      foreach (jobs[t]) if (jobs[t].part == PA && !jobs[t].done) jobs[t].lost = 1'b1;
+      wait_cycles(2);
+      while (!part_idle[PA]) @(posedge clk);
+      part_reset[PA] <= 1'b0;
+      reset_part = -1;
+      wait_cycles(2);
       zero_blocked.delete();
+      setup_partition(PA);
+      wait_cycles(2);
+      submit(PA, OP_KEY_ZEROIZE, 0, K_OK);
+      submit(PA, OP_RSA_MODEXP, 512, K_OK);
+      ring_doorbell(PA);
+      host_active[PA] = 1'b1;
       wait_all_done(20000);
       $display("qmgr: zeroizations beside a waiting one done at cycle %0d", cycle);
     end

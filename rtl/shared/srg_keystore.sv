@@ -168,10 +168,39 @@ module srg_keystore
   endfunction
 
   // KEY-GENERATION CONTEXTS
-  logic        [  NUM_PARTS-1:0] kg_hold_q;
-  slot_id_t    [  NUM_PARTS-1:0] kg_slot_q;
-  logic        [  NUM_SLOTS-1:0] writing;
-  logic        [  NUM_SLOTS-1:0] engine_busy;
+  logic     [NUM_PARTS-1:0] kg_hold_q;
+  slot_id_t [NUM_PARTS-1:0] kg_slot_q;
+  logic     [NUM_SLOTS-1:0] writing;
+  logic     [NUM_SLOTS-1:0] engine_busy;
+
+  // The state of one slot named by a register is taken from its table bits and from comparators
+  // on that slot, not from the per-slot views, so that the views keep a small load.
+  function automatic logic context_at(slot_id_t slot);
+    logic holds;
+    holds = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      holds |= kg_hold_q[p] && kg_slot_q[p] == slot;
+    end
+    return holds;
+  endfunction
+
+  function automatic logic grant_at(slot_id_t slot, key_claim_e claim);
+    return grant_q && !grant_void_q && grant_claim_q == claim && grant_slot_q == slot;
+  endfunction
+
+  // no user counted or granted and no writer
+  function automatic logic free_at(slot_id_t slot);
+    return use_q[slot] == '0 && !hold_q[slot] && !context_at(slot) &&
+        !grant_at(slot, KEY_CLAIM_USE) && !grant_at(slot, KEY_CLAIM_WRITE);
+  endfunction
+
+  // valid or being written, as record_valid and writing give it
+  function automatic logic seen_at(slot_id_t slot);
+    return ((valid_q[slot] || (install_q && install_sets_valid_q && install_slot_q == slot))
+        && !(grant_q && grant_slot_q == slot
+        && grant_claim_q inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO}))
+        || hold_q[slot] || grant_at(slot, KEY_CLAIM_WRITE) || context_at(slot);
+  endfunction
 
   // ZEROIZATION ENGINE STATE
   zero_state_e                   state_q;
@@ -192,7 +221,7 @@ module srg_keystore
   logic                          engine_last;
   logic        [  NUM_SLOTS-1:0] engine_here;  // the engine has taken the record
 
-  assign record_free = !has_record_q || (quiet[record_q] && !writing[record_q]);
+  assign record_free = !has_record_q || free_at(record_q);
   assign engine_active = (state_q == ZERO_WRITE) || (state_q == ZERO_READ);
   assign engine_issue = engine_active && (phase_i == FRAME_SHARED_PHASE) && !refused_q;
   assign engine_last = (word_q == SLOT_WORD_W'(SLOT_WORDS - 1)) && (offset_q == zero_length_q - 1);
@@ -390,7 +419,7 @@ module srg_keystore
       cover_header_q
   )) > {1'b0, cover_slot_q});
   assign owner_mark = owner_zero_req_i.valid && owner_age_q == 2'd2 && !owner_marked_q;
-  assign mark_holds = cover_holds && (record_valid[cover_header_q] || writing[cover_header_q]);
+  assign mark_holds = cover_holds && seen_at(cover_header_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,8 +458,8 @@ module srg_keystore
   logic accept_job;
   logic range_bad;
 
-  assign owner_free = !owner_has_q || (quiet[owner_record_q] && !writing[owner_record_q]);
-  assign job_free = quiet[job_zero_req_i.first] && !writing[job_zero_req_i.first];
+  assign owner_free = !owner_has_q || free_at(owner_record_q);
+  assign job_free = free_at(job_zero_req_i.first);
   assign owner_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && owner_marked_q && owner_free;
   assign job_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && !(owner_marked_q && owner_free)
       && job_free;
