@@ -390,7 +390,8 @@ We note these limits:
   The import's wait before staging is outside the key store and is not part of the proof. Its
   zeroization requests are one slot long, as in the ``zero`` task.
 - The same non-overlap property runs as concurrent SVA in the key store's testbench
-  (``records_apart`` in ``dv/keystore/keystore_props.sv``) over all 512 slots.
+  (``records_apart`` in ``dv/keystore/keystore_props.sv``) over all 512 slots. With the overlap
+  test taken out of a copy of the key store, it fails in ``test_overlap``.
 
 Coverage
 --------

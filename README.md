@@ -103,8 +103,8 @@ Every figure below names the make target that measured it.
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.10 ns slack (synthesis estimate of the layout), 1,188k cells, 126k registers, 22.2 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.03 ns slack (synthesis estimate) on paths from its configuration ports, 49,795 cells | `make synth-sched` |
-| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.45 ns slack (synthesis estimate), 89k cells | `make synth-keystore` |
-| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.13 ns slack (synthesis estimate), 97k cells | `make synth-qmgr` |
+| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.06 ns slack (synthesis estimate), 122k cells | `make synth-keystore` |
+| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.01 ns slack (synthesis estimate), 103k cells | `make synth-qmgr` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager bounded to depth 33 with one ring record reached, its burst, hold and reset rules proved by PDR; key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
@@ -137,7 +137,9 @@ cycles (`make test-divstep`).
   on paths from its configuration ports (`make synth-sched`), which come straight from
   registers of the register file in the full build. The key store's inputs from the result
   writer arrive later in the cycle than its unit constraints assume, so they are timed only in
-  the full build. The top-level constraints time paths from `rst_ni` with a 3 ns input delay,
+  the full build. Its latest unit path (`make synth-keystore`) runs from the queue manager's
+  zeroization offer through the slot multiplexer to the ready signal, a register-to-register
+  path through both units that the full build has not timed since. The top-level constraints time paths from `rst_ni` with a 3 ns input delay,
   where the unit constraints leave reset out.
 - The layout build (`make pnr`) was last laid out on the design before the key generator's fixes,
   the split scheduler and the key-record claims. It routed every net with no router DRC, but
