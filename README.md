@@ -62,8 +62,9 @@ SG13G2 process at 96 MHz.
   exponents and coefficient.
 - Key store of 512 slots of 512 bits on a five-cycle frame, with per-slot ownership, zeroization
   checked by read-back, and owner changes that zeroize before the new owner takes effect. Every
-  keyed job claims its record at validation, and imports, generations and zeroizations wait for
-  the record's users to finish before they write it.
+  keyed job claims its record at validation, records never overlap, and imports, generations and
+  zeroizations wait for the record's users to finish before they write it. Zeroizations wait side
+  by side, and the one engine takes whichever record is free.
 - Entropy intake with a health-failure latch and per-core buffers; sticky alarm with global and
   per-partition causes.
 
@@ -103,10 +104,10 @@ Every figure below names the make target that measured it.
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.10 ns slack (synthesis estimate of the layout), 1,188k cells, 126k registers, 22.2 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.03 ns slack (synthesis estimate) on paths from its configuration ports, 49,795 cells | `make synth-sched` |
-| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.45 ns slack (synthesis estimate), 89k cells | `make synth-keystore` |
-| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.13 ns slack (synthesis estimate), 97k cells | `make synth-qmgr` |
+| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.06 ns slack (synthesis estimate), 122k cells | `make synth-keystore` |
+| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.01 ns slack (synthesis estimate), 103k cells | `make synth-qmgr` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
-| Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order bounded to depth 26; key store ownership and record claims by induction, zeroization bounded to depth 40 | `make formal` |
+| Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order bounded to depth 26; key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: the bounded check reaches no job that stages operands | `make formal-qmgr-bound` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
@@ -138,7 +139,9 @@ cycles (`make test-divstep`).
   on paths from its configuration ports (`make synth-sched`), which come straight from
   registers of the register file in the full build. The key store's inputs from the result
   writer arrive later in the cycle than its unit constraints assume, so they are timed only in
-  the full build. The top-level constraints time paths from `rst_ni` with a 3 ns input delay,
+  the full build. Its latest unit path (`make synth-keystore`) runs from the queue manager's
+  zeroization offer through the slot multiplexer to the ready signal, a register-to-register
+  path through both units that the full build has not timed since. The top-level constraints time paths from `rst_ni` with a 3 ns input delay,
   where the unit constraints leave reset out.
 - The layout build (`make pnr`) was last laid out on the design before the key generator's fixes,
   the split scheduler and the key-record claims. It routed every net with no router DRC, but
@@ -190,12 +193,11 @@ cycles (`make test-divstep`).
   given a schedule for any s.
 - A 512-bit Miller-Rabin round costs 60,968 core-cycles (`make test-core`), above the 45,000 the
   plan assumed for the fairness mix.
-- An import or a key generation claims only the record at its header slot. A write into slots of
-  another record of the same partition, whose header lies elsewhere, is not held against that
-  record's users. A job's key is not checked again at dispatch or at the core's first read,
-  because a counted job always finds its record unwritten, which `srg_top` asserts in simulation.
-- A zeroization or an owner change waits for its record's users while it holds the one
-  zeroization engine, so other partitions' zeroizations wait behind it.
+- A job's key is not checked again at dispatch or at the core's first read, because a counted job
+  always finds its record unwritten, which `srg_top` asserts in simulation.
+- The queue manager offers one waiting `KEY_ZEROIZE` to the key store per cycle and moves on when
+  it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
+  zeroization before the engine takes it.
 - The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
   flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` in `make
   test-top`). No fault in the coordinate data is simulated, and the transaction-level model
