@@ -997,6 +997,66 @@ module tb_keystore;
     zero_model(busy_header, 2);
   endtask
 
+  // OWNER CHANGE INSIDE A RECORD BEING ZEROIZED
+  // A KEY_ZEROIZE claim waits for the record's user while an owner change names a slot in the
+  // middle of the record. The owner takes effect when the owner change ends, as the register file
+  // does it.
+  task automatic test_owner_in_zeroized_record();
+    key_zero_rsp_t owner_response;
+    key_zero_rsp_t job_response;
+    int unsigned owner_cycles;
+    int unsigned job_cycles;
+    part_id_t part = part_id_t'(1);
+    part_id_t other = part_id_t'(0);
+    slot_id_t header = 9'd480;
+    slot_id_t moved = header + 3;
+    logic early = 1'b0;
+    set_owner(header, 6, 1'b1, part);
+    fill_record(SHARED, part, header, 6, KEY_KIND_P521);
+    claim_check(KEY_CLAIM_USE, part, header, 0, ST_OK, "user of the record");
+    claim_check(KEY_CLAIM_ZERO, part, header, 0, ST_OK, "zeroization claim beside its user");
+
+    fork
+      zeroize(1'b1, part, moved, 1, owner_response, owner_cycles);
+      zeroize(1'b0, part, header, 6, job_response, job_cycles);
+      begin
+        repeat (200) begin
+          @(negedge clk);
+          if (dut.state_q != 0 && users_of(header) != 0) early = 1'b1;
+        end
+        give_back(1'b1, KEY_CLAIM_USE, header);
+      end
+      begin
+        logic moved_ok;
+        #1;
+        while (!owner_zero_rsp.done) begin
+          @(posedge clk);
+          #1;
+        end
+        moved_ok = owner_zero_rsp.ok;
+        @(negedge clk);
+        if (moved_ok) owner[moved] = '{assigned: 1'b1, owner: other};
+      end
+    join
+    check("owner change waits for the user of a record being zeroized", 64'(early), 0);
+    check("owner change inside the record ok", 64'(owner_response.ok), 1);
+
+    // every slot the partition still owns holds no word of the key
+    for (int s = 0; s < 6; s++) begin
+      if (slot_id_t'(header + s) != moved) begin
+        for (int w = 0; w < SLOT_WORDS; w++) begin
+          logic [63:0] data;
+          logic error;
+          known[address(header+s, 3'(w))] = 1'b0;
+          issue(SHARED, 1'b0, part, slot_id_t'(header + s), 3'(w), '0, data, error);
+          check($sformatf("slot %0d zeroized although a slot before it moved", s), data, 0);
+        end
+      end
+    end
+    zero_model(header, 6);
+    owner[moved] = '{assigned: 1'b1, owner: part};
+  endtask
+
   // TESTS
   task automatic test_first_cycle_after_reset();
     logic [63:0] data;
@@ -1403,6 +1463,7 @@ module tb_keystore;
     test_stale_flag();
     test_overlap();
     test_zero_beside();
+    test_owner_in_zeroized_record();
     test_random(20000);
     test_reset_in_traffic(777);
     test_random(5000);
