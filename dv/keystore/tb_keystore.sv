@@ -1057,6 +1057,36 @@ module tb_keystore;
     owner[moved] = '{assigned: 1'b1, owner: part};
   endtask
 
+  // A writer turned down after its claim leaves the old record invalid while its user still reads
+  // it, and an owner change of a slot inside that record must wait for the user.
+  task automatic test_owner_after_refused_writer();
+    key_zero_rsp_t response;
+    int unsigned cycles;
+    part_id_t part = part_id_t'(1);
+    slot_id_t header = 9'd490;
+    logic early = 1'b0;
+    set_owner(header, 6, 1'b1, part);
+    fill_record(SHARED, part, header, 6, KEY_KIND_P521);
+    claim_check(KEY_CLAIM_USE, part, header, 0, ST_OK, "user of the old record");
+    claim_check(KEY_CLAIM_WRITE, part, header, 6, ST_OK, "rewrite at the header");
+    give_back(1'b0, KEY_CLAIM_WRITE, header);
+    valid_model[header] = 1'b0;
+
+    fork
+      zeroize(1'b1, part, header + 3, 1, response, cycles);
+      begin
+        repeat (200) begin
+          @(negedge clk);
+          if (dut.state_q != 0 && users_of(header) != 0) early = 1'b1;
+        end
+        give_back(1'b1, KEY_CLAIM_USE, header);
+      end
+    join
+    check("owner change waits for the user of a record left by a refused writer", 64'(early), 0);
+    check("owner change after a refused writer ok", 64'(response.ok), 1);
+    zero_model(header + 3, 1);
+  endtask
+
   // TESTS
   task automatic test_first_cycle_after_reset();
     logic [63:0] data;
@@ -1464,6 +1494,7 @@ module tb_keystore;
     test_overlap();
     test_zero_beside();
     test_owner_in_zeroized_record();
+    test_owner_after_refused_writer();
     test_random(20000);
     test_reset_in_traffic(777);
     test_random(5000);
