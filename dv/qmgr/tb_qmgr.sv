@@ -429,6 +429,14 @@ module tb_qmgr
   int unsigned write_owner[$];  // tag of each write burst in flight, 0 for others
   int reset_part = -1;  // partition under reset
   int unsigned reset_cycle = 0;
+  int unsigned reset_zero_offers = 0;  // zeroizations of the reset partition asked of the key store
+
+  always @(posedge clk) begin
+    if (reset_part >= 0 && cycle > reset_cycle + 1 && key_zero_req.valid
+        && int'(key_zero_req.part) == reset_part) begin
+      reset_zero_offers++;
+    end
+  end
   int reset_beats_nonzero = 0;
 
   task automatic note_write_burst(logic [39:0] addr, logic [7:0] len);
@@ -2106,6 +2114,37 @@ module tb_qmgr
       zero_blocked.delete();
       wait_all_done(20000);
       $display("qmgr: zeroizations beside a waiting one done at cycle %0d", cycle);
+    end
+
+    // A partition reset while its KEY_ZEROIZE waits for the record's users. The claim has cleared
+    // the record's valid bit, so no later KEY_ZEROIZE can name it, and the zeroization must still
+    // reach the key store.
+    begin
+      int unsigned tag;
+      zero_blocked[PB] = 1'b1;
+      build_job(PB, OP_KEY_ZEROIZE, 0, K_OK, 1'b0, tag);
+      ring_doorbell(PB);
+      while (dut.u_zero.wait_q[PB] == '0) @(posedge clk);
+      wait_cycles(20);
+      part_reset[PB] <= 1'b1;
+      reset_part = PB;
+      reset_cycle = cycle;
+      reset_zero_offers = 0;
+      host_active[PB] = 1'b0;
+      foreach (jobs[t]) if (jobs[t].part == PB && !jobs[t].done) jobs[t].lost = 1'b1;
+      wait_cycles(200);
+      zero_blocked.delete();
+      for (int k = 0; k < 2000 && !part_idle[PB]; k++) @(posedge clk);
+      if (!part_idle[PB]) fail("partition not idle after the reset");
+      setup_partition(PB);
+      wait_cycles(2);
+      part_reset[PB] <= 1'b0;
+      wait_cycles(200);
+      reset_part = -1;
+      if (reset_zero_offers == 0) fail("claimed zeroization dropped by the partition reset");
+      host_active[PB] = 1'b1;
+      wait_cycles(2);
+      $display("qmgr: reset beside a waiting zeroization done at cycle %0d", cycle);
     end
 
     // FINAL CHECKS
