@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L11. Each row gives the failing case, its severity, the fix now in the design, and the
+cases L1 to L11. The key-record changes (records that never overlap and zeroizations that wait
+beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the failing case, its severity, the fix now in the design, and the
 test or run that covers it. "Not yet" means the covering test does not exist in this release.
 
 .. list-table::
@@ -332,3 +333,51 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        its record has no user and no writer.
      - ``test-keystore`` (``test_zero_beside``); ``test-qmgr`` (zeroizations beside a waiting
        one); ``test-top`` (``kr_zeroize_beside``)
+   * - R3-1
+     - An owner change finds its record by a search over valid and written headers only. Partition
+       1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``
+       is granted and waits for the signature. Management moves slot 483 to partition 0. The
+       search finds no record, so the engine takes the owner change three cycles later and
+       zeroizes slot 483 while the signature still reads the record. The new owner then takes
+       effect and the signature's next read of slot 483 raises the ownership alarm. A
+       ``KEY_ZEROIZE`` granted in the two cycles of the search has the same effect, because the
+       mark then finds the record no longer valid. The record left by a writer turned down after
+       its claim (an import at 490 whose range ends in a slot it does not own), while a signature
+       still runs on the old key, is missed the same way, and that route is older than this change.
+     - serious
+     - The search and the mark take every live record (valid, written, zeroized or still read by
+       counted users), so the owner change waits for the users of the record that holds its slot.
+     - ``test-keystore`` (``test_owner_in_zeroized_record``,
+       ``test_owner_after_refused_writer``), failing
+   * - R3-2
+     - The owner change is served first, so a ``KEY_ZEROIZE`` whose record holds the moved slot
+       runs after the new owner has taken effect. In the case of R3-1, once the signature has
+       ended, the engine writes slots 480 to 482, is refused at slot 483 and stops. Slots 484 and
+       485 keep their key words, the job completes with ``KEY_SLOT``, and the record is no longer
+       valid, so no later ``KEY_ZEROIZE`` can name it.
+     - serious
+     - A waiting ``KEY_ZEROIZE`` of the record that holds the owner change's slot is taken before
+       the owner change, so the record is cleared whole before the slot moves.
+     - ``test-keystore`` (``test_owner_in_zeroized_record``, slots 4 and 5 of the record read
+       back), failing
+   * - R3-3
+     - A partition reset drops the partition's waiting ``KEY_ZEROIZE`` jobs, and the reset ends
+       their claims. The claim has already cleared the record's valid bit, so after the reset the
+       record is neither valid nor zeroized, and a new ``KEY_ZEROIZE`` of it completes with
+       ``KEY_SLOT``. Only an import over the same slots or an owner change of each slot clears the
+       key.
+     - minor
+     - A validated ``KEY_ZEROIZE`` keeps its request and its record's mark through the reset
+       without holding the reset back. The reset ends the record's users, and the engine then runs
+       the request with no completion. The partition reset section states it.
+     - ``test-qmgr`` (reset beside a waiting zeroization), failing
+   * - R3-4
+     - The specification says a free zeroization waits at most for the record the engine is on.
+       Partitions 1 and 2 each hold a ``KEY_ZEROIZE`` of an RSA-4096 record whose last user ends
+       while the engine zeroizes partition 0's RSA-4096 record. The round robin takes partition
+       1 next, so partition 2 waits for two records of 61 slots (2 x 4,880 cycles), not one.
+     - minor
+     - The bound is given as every other waiting request served ahead of it. Records never
+       overlap, so this is at most the 512 slots at 80 cycles a slot plus about 10 cycles and one
+       offer round of up to 64 cycles a run, about 46,000 cycles (0.48 ms at 96 MHz).
+     - not yet
