@@ -388,7 +388,7 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        while the engine zeroizes partition 0's RSA-4096 record. The round robin takes partition
        1 next, so partition 2 waits for two records of 61 slots (2 x 4,880 cycles), not one.
      - minor
-     - The bound is given as every other waiting request served ahead of it. Records never
+     - The specification now gives the bound as every other waiting request served ahead of it. Records never
        overlap, so this is at most the 512 slots at 80 cycles a slot plus about 10 cycles and one
        offer round of up to 64 cycles a run, about 46,000 cycles (0.48 ms at 96 MHz).
      - not yet

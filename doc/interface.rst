@@ -583,7 +583,9 @@ claim therefore run to completion on the old key, and no user is counted after i
 Records never overlap. The slots of a record run from its header through its length, and a
 writer is granted only when none of the slots it will write belongs to another record that is
 valid, being written or being zeroized. The record at the writer's own header, whatever its old
-length, is not another record. A writer whose range meets another record completes with
+length, is not another record. While a writer holds a header whose old record was longer than the
+new one, the record reaches over the old length until the new record is installed or the writer
+ends, so the old record's users keep their slots. A writer whose range meets another record completes with
 ``KEY_SLOT`` at validation, pauses the ring like any ``KEY_SLOT``, uses no core, writes nothing and
 raises no alarm. The test is made in the cycle of the claim, on the same state as the grant, so a
 writer and a job on a neighbouring record can never both be granted over one slot. Because no two
@@ -731,9 +733,12 @@ A zeroization that waits for its record's users holds nothing that another reque
 validated ``KEY_ZEROIZE`` and the pending owner change wait beside each other, and the validator
 goes on with other descriptors meanwhile. The one zeroization engine takes a waiting request only
 once its record is free, and serves the free ones in round-robin order of their partitions, with
-the owner change first. A request that is free therefore waits at most for the record the engine
-is on when it becomes free, and the order in which zeroizations of different records complete is
-free. A partition can have as many ``KEY_ZEROIZE`` jobs waiting as its quota allows.
+the owner change first. The engine zeroizes one record at a time, in 80 cycles a slot plus about
+ten. A request whose record is free waits at most for the free requests served ahead of it in the
+round-robin order, and for one offer cycle for each other waiting request. Records never overlap,
+so the requests ahead of it cover at most the 512 slots of the store, and the wait is below about
+46,000 cycles (0.48 ms at 96 MHz). The order in which zeroizations of different records complete
+is free. A partition can have as many ``KEY_ZEROIZE`` jobs waiting as its quota allows.
 
 Key generation
 --------------

@@ -402,6 +402,9 @@ static int claim_granted(int status) {
 }
 
 static void add_hold(int part, uint32_t tag, int first, int length, int zeroize) {
+  /* a writer reaches over the longer old record at its header until it ends */
+  int old_length = record_length_at(first);
+  if (!zeroize && old_length > length) length = old_length;
   for (int i = 0; i < MAX_JOBS; i++) {
     if (holds[i].used) continue;
     holds[i].used = 1;
