@@ -317,7 +317,9 @@ Registers
 
 Operand registers are 20 words apart, 24 in bank A and 24 in bank B, so they fit the operand
 banks of every build. The result registers R0 to R2 are those of the multiplier (R3 takes the
-pass feedback).
+pass feedback). The sequencer tracks which result bank holds each of them after a product or an
+ALU step only, so no program may load a result register by a transfer. ``make test-core-ecc``
+checks the program table for this before it runs, and ``srg_eccseq`` asserts it.
 
 .. list-table::
    :header-rows: 1

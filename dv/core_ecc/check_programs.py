@@ -1,14 +1,20 @@
 #!/usr/bin/env python3
 """Runs the ECC sequencer programs on the word-level model against Python's cryptography.
 
-Usage: check_programs.py [--curves P256,X25519] [--count N] [--seed S]
+Usage: check_programs.py [--curves P256,X25519] [--count N] [--seed S] [--table-only]
 """
 import argparse
+import os
 import random
+import re
 import sys
 
 import ecc_ref as ref
 import eccseq_model as model
+import eccseq_asm as asm
+
+ROM = os.path.join(model.HERE, '..', '..', 'rtl', 'core', 'srg_eccseq_rom.sv')
+INBOUND = ('XFER_STAGE_IN', 'XFER_KEY_IN', 'XFER_HO_IN', 'XFER_ENTROPY_IN')
 
 RFC7748_VECTORS = [
     (0xa546e36bf0527c9d3b16154b82465edd62144c0ac1fc5a18506a2244ba449ac4,
@@ -28,6 +34,35 @@ def check(condition, message, failures):
     if not condition:
         failures.append(message)
         print('FAIL', message)
+
+
+def check_table(path, failures):
+    """No transfer in of the program table names a result register, which the sequencer
+    relies on."""
+    text = open(path).read()
+    words = re.findall(r"(\d+)'d(\d+):\s*word_o = '\{(.*?)\};", text, re.S)
+    if not words or len(words) != text.count('word_o = \'{'):
+        check(False, f'{os.path.basename(path)}: {len(words)} program words parsed', failures)
+        return
+    transfers = 0
+    for _, pc, body in words:
+        fields = dict(re.findall(r"(\w+): ([^,]+)", ' '.join(body.split())))
+        if 'kind' not in fields or 'op' not in fields or 'x' not in fields:
+            check(False, f'program word {pc}: cannot read its kind, op and x', failures)
+            continue
+        if fields['kind'] != 'EK_XFER':
+            continue
+        transfers += 1
+        op = re.fullmatch(r"4'\((\w+)\)", fields['op'])
+        x = re.fullmatch(r"6'd(\d+)", fields['x'])
+        if not op or not x:
+            check(False, f'program word {pc}: cannot read the transfer', failures)
+            continue
+        check(not (op.group(1) in INBOUND and asm.R0 <= int(x.group(1)) <= asm.R2),
+              f'program word {pc}: {op.group(1)} into result register R{int(x.group(1)) - asm.R0}',
+              failures)
+    print(f'program table: {len(words)} words, {transfers} transfers, none in to R0 to R2'
+          if not failures else f'program table: {len(words)} words, {transfers} transfers')
 
 
 def run_p(name, rng, count, failures, cycles):
@@ -168,11 +203,14 @@ def main():
     parser.add_argument('--curves', default='P256,X25519')
     parser.add_argument('--count', type=int, default=2)
     parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--table-only', action='store_true',
+                        help='check the register rules of the program table and stop')
     args = parser.parse_args()
     rng = random.Random(args.seed)
     failures = []
     cycles = {}
-    for name in args.curves.split(','):
+    check_table(ROM, failures)
+    for name in [] if args.table_only else args.curves.split(','):
         if name == 'X25519':
             run_x(rng, args.count, failures, cycles)
         else:

@@ -33,7 +33,10 @@ core_ecc_sim = $(call sim_run,$(CORE_ECC_FILES),$(CORE_ECC_TOP),$(CORE_ECC_SEED)
 
 .PHONY: test-core-ecc test-core-ecc-full test-core-ecc-verilator check-programs check-early-ends \
   ecc-rom check-ecc-rom
+# The program table must never load a result register by a transfer, which the sequencer does
+# not track, so the table is checked before the cases run.
 test-core-ecc: $(CORE_ECC_BUILD)/cases_ci.txt $(CORE_ECC_SOURCES)
+	cd dv/core_ecc && $(CORE_ECC_PYTHON) check_programs.py --table-only
 	@$(call core_ecc_sim,$(CORE_ECC_BUILD)/cases_ci.txt,$(CORE_ECC_BUILD)/sim.log)
 
 test-core-ecc-full: $(CORE_ECC_BUILD)/cases_full.txt $(CORE_ECC_SOURCES)

@@ -211,7 +211,6 @@ module srg_eccseq
   mmul_req_t    mmul_req;
   alu_req_t     alu_req;
   xfer_req_t    xfer_req;
-  logic         xfer_into;
   digit_t       constant;
   const_value_t curve_value;
 
@@ -264,17 +263,11 @@ module srg_eccseq
     alu_req.constant = constant;
   end
 
-  assign xfer_into = xfer_op_e'(inst.op[2:0]) inside {XFER_STAGE_IN, XFER_KEY_IN, XFER_HO_IN,
-                                                    XFER_ENTROPY_IN};
-
   always_comb begin
     xfer_req = '0;
     xfer_req.op = xfer_op_e'(inst.op[2:0]);
     xfer_req.m = op_words;
     xfer_req.target = sel_x;
-    if (x_result && xfer_into) begin
-      xfer_req.target.bank = BANK_C;
-    end
     xfer_req.to_mod = inst.to_mod;
     xfer_req.mod_sel = mod_sel;
     xfer_req.offset = 10'(inst.imm) + 10'(inst.off_w) * 10'(sizes_q.host) +
@@ -567,9 +560,6 @@ module srg_eccseq
                 end
               end
               default: begin
-                if (x_result && xfer_into) begin
-                  in_d_q[2'(inst.x-EREG_R0)] <= 1'b0;
-                end
                 if (xfer_rsp_i.error) begin
                   state_q  <= ST_IDLE;
                   done_q   <= 1'b1;
@@ -606,6 +596,16 @@ module srg_eccseq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic xfer_into;
+
+  assign xfer_into = xfer_op_e'(inst.op[2:0]) inside {XFER_STAGE_IN, XFER_KEY_IN, XFER_HO_IN,
+                                                    XFER_ENTROPY_IN};
+
+  // No program loads a result register from a transfer, and the sequencer keeps no record of
+  // which result bank such a load would fill. The program table is checked for it as well.
+  a_no_transfer_into_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_issue |-> !(x_result && xfer_into));
+
   // a table entry is named only for a nonzero digit
   a_table_digit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -214,10 +214,7 @@ cycles (`make test-divstep`).
 - `srg_top.sv` has 604 lines of logic. The multiplier's and the ALU's request and response ports,
   and the job on the scheduler's input, are not yet type parameters.
 - Mutants M020 (a scheduler drop flag) and M036 (a reset value in the divstep pass) survive their
-  unit tests and are waived with their reasons in `mutants/waivers.tsv`. M041 (the ECC
-  sequencer's bank tracking after a transfer into a result register) survives because no program
-  makes such a transfer, and is listed in `mutants/known_survivors.tsv` until a proof or test
-  covers it.
+  unit tests and are waived with their reasons in `mutants/waivers.tsv`.
 
 ## Repository
 
