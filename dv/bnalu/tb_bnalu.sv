@@ -30,7 +30,9 @@ module tb_bnalu;
   digit_t   mod_rdata;
 
   srg_bnalu #(
-      .CFG(SRG_DEFAULT_CFG)
+      .CFG      (SRG_DEFAULT_CFG),
+      .alu_req_t(alu_req_t),
+      .alu_rsp_t(alu_rsp_t)
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),

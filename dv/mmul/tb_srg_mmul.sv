@@ -62,7 +62,9 @@ module tb_srg_mmul;
   always #5 clk_i = ~clk_i;
 
   srg_mmul #(
-    .CFG(CFG)
+    .CFG       (CFG),
+    .mmul_req_t(mmul_req_t),
+    .mmul_rsp_t(mmul_rsp_t)
   ) dut (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -100,7 +100,8 @@ module tb_sched;
   srg_keygen_pkg::kg_sub_end_t                             sub_end;
 
   srg_sched #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .job_t(job_t)
   ) u_sched (
       .clk_i            (clk),
       .rst_ni           (rst_n),

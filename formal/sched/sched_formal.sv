@@ -142,7 +142,8 @@ module sched_formal
   cost_t         [NumParts-1:0] charge_total;
 
   srg_sched #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .job_t(job_t)
   ) dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

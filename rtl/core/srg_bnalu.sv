@@ -3,7 +3,9 @@ module srg_bnalu
   import srg_pkg::*;
   import srg_core_pkg::*;
 #(
-    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter type alu_req_t = srg_core_pkg::alu_req_t,
+    parameter type alu_rsp_t = srg_core_pkg::alu_rsp_t
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,

@@ -413,7 +413,9 @@ module srg_core
   end
 
   srg_mmul #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .mmul_req_t(mmul_req_t),
+      .mmul_rsp_t(mmul_rsp_t)
   ) u_mmul (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -458,7 +460,9 @@ module srg_core
   end
 
   srg_bnalu #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .alu_req_t(alu_req_t),
+      .alu_rsp_t(alu_rsp_t)
   ) u_bnalu (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

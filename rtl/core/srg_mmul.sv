@@ -3,7 +3,9 @@ module srg_mmul
   import srg_pkg::*;
   import srg_core_pkg::*;
 #(
-    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter type mmul_req_t = srg_core_pkg::mmul_req_t,
+    parameter type mmul_rsp_t = srg_core_pkg::mmul_rsp_t
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,

@@ -5,6 +5,7 @@ module srg_sched
   import srg_sched_pkg::*;
 #(
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    parameter type job_t = srg_pkg::job_t,
     parameter type dispatch_t = srg_pkg::dispatch_t,
     parameter type core_done_t = srg_pkg::core_done_t,
     parameter type job_end_t = srg_pkg::job_end_t,

@@ -475,7 +475,8 @@ module srg_top
 
   // SCHEDULER
   srg_sched #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .job_t(job_t)
   ) u_sched (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
