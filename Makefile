@@ -161,7 +161,7 @@ elab: $(addprefix elab-,$(BUILDS))
 # The summary also lists the worst endpoints inside the units with the thinnest margins.
 MACRO_MODELS = $(filter %_bist.sv %_c2.sv,$(SRAM_MODELS))
 SRAM_MACROS  = $(basename $(notdir $(MACRO_MODELS)))
-SYNTH_UNITS := u_regs u_qmgr u_keystore g_core?0?.u_core.u_expseq
+SYNTH_UNITS := u_regs u_qmgr u_keystore u_cores.g_core?0?.u_core.u_expseq
 
 .PHONY: synth
 synth: $(BUILD)/lists/srg_top.elab.f

@@ -7,4 +7,6 @@
 -f rtl/shared.f
 -f rtl/keygen/keygen.f
 rtl/keygen/srg_keygen_fetch.sv
+rtl/top/srg_status.sv
+rtl/top/srg_cores.sv
 rtl/top/srg_top.sv

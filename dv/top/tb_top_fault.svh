@@ -15,12 +15,12 @@
   // that step for exactly one cycle, so the force covers exactly one read of the flag.
   for (genvar core = 0; core < CFG.num_cores; core++) begin : g_fault_probe
     always @(negedge clk) begin
-      if (fault_armed && !u_dut.g_core[core].u_core.idle_o &&
-          u_dut.g_core[core].u_core.job_part_q == part_id_t'(fault_part) &&
-          u_dut.g_core[core].u_core.u_eccseq.busy_o &&
-          u_dut.g_core[core].u_core.u_eccseq.inst.kind == srg_eccseq_pkg::EK_SET &&
-          u_dut.g_core[core].u_core.u_eccseq.inst.op == 4'(srg_eccseq_pkg::ES_FAULT_NOT_EQUAL)) begin
-        force u_dut.g_core[core].u_core.u_eccseq.equal_q = 1'b0;
+      if (fault_armed && !u_dut.u_cores.g_core[core].u_core.idle_o &&
+          u_dut.u_cores.g_core[core].u_core.job_part_q == part_id_t'(fault_part) &&
+          u_dut.u_cores.g_core[core].u_core.u_eccseq.busy_o &&
+          u_dut.u_cores.g_core[core].u_core.u_eccseq.inst.kind == srg_eccseq_pkg::EK_SET &&
+          u_dut.u_cores.g_core[core].u_core.u_eccseq.inst.op == 4'(srg_eccseq_pkg::ES_FAULT_NOT_EQUAL)) begin
+        force u_dut.u_cores.g_core[core].u_core.u_eccseq.equal_q = 1'b0;
         fault_hits++;
         fault_core = core;
         fault_armed = 1'b0;
@@ -28,12 +28,12 @@
           if (other != core && core_busy[other]) fault_other_core = other;
         end
         @(negedge clk);
-        release u_dut.g_core[core].u_core.u_eccseq.equal_q;
+        release u_dut.u_cores.g_core[core].u_core.u_eccseq.equal_q;
       end
     end
 
     always @(posedge clk) begin
-      if (fault_core == core && u_dut.g_core[core].u_core.out_wr_o) fault_slot_writes++;
+      if (fault_core == core && u_dut.u_cores.g_core[core].u_core.out_wr_o) fault_slot_writes++;
     end
   end
 

@@ -124,8 +124,6 @@ module srg_top
   logic [NumParts-1:0] kg_fetch_idle;
   logic [NumParts-1:0] part_idle;
 
-  assign part_idle = qmgr_idle & sched_idle & ~guard_busy & keygen_idle & kg_fetch_idle;
-
   // ALARM AND ENTROPY HEALTH
   alarm_vec_t guard_alarm;
   alarm_vec_t keystore_alarm;
@@ -133,8 +131,6 @@ module srg_top
   alarm_vec_t alarm_causes;
   logic       entropy_fail;
   logic       entropy_clear;
-
-  assign alarm_causes = guard_alarm | keystore_alarm | keygen_alarm;
 
   // KEY STORE
   key_owner_t      [CFG.num_key_slots-1:0] key_owner;
@@ -153,7 +149,6 @@ module srg_top
   logic            [CFG.num_key_slots-1:0] key_quiet;
   key_lookup_req_t                         kg_claim;
   logic            [NumParts-1:0]          kg_quiet;
-  logic            [NumParts-1:0]          part_reset_q;
   logic            [NumParts-1:0]          part_clear;
   key_install_t                            key_install;
   key_install_t                            import_install;
@@ -206,14 +201,6 @@ module srg_top
   logic                                   end_valid;
   logic                                   end_ready;
   job_end_t                               job_end;
-  logic          [NumCores-1:0]           out_wr;
-  logic          [NumCores-1:0][6:0]      out_addr;
-  host_word_t    [NumCores-1:0]           out_data;
-  logic          [NumCores-1:0]           ho_wr;
-  logic          [NumCores-1:0]           ho_rd;
-  logic          [NumCores-1:0][5:0]      ho_addr;
-  host_word_t    [NumCores-1:0]           ho_wdata;
-  host_word_t    [NumCores-1:0]           ho_rdata;
   logic                                   result_valid;
   logic                                   result_ready;
   result_t                                result;
@@ -229,22 +216,34 @@ module srg_top
   logic          [NumCores-1:0]           core_entropy_valid;
   host_word_t    [NumCores-1:0]           core_entropy_word;
 
-  // CHARGE COUNTERS
+  // STATUS AND CHARGE COUNTERS
   cost_t [NumParts-1:0] charge_total;
   cost_t [NumParts-1:0] busy_count;
   cost_t [NumParts-1:0] charged_count;
   logic  [NumParts-1:0] charge_clear;
 
-  srg_charge_count #(
+  srg_status #(
       .CFG(CFG)
-  ) u_charge_count (
+  ) u_status (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .part_reset_i     (part_reset),
+      .qmgr_idle_i      (qmgr_idle),
+      .sched_idle_i     (sched_idle),
+      .guard_busy_i     (guard_busy),
+      .keygen_idle_i    (keygen_idle),
+      .kg_fetch_idle_i  (kg_fetch_idle),
+      .part_idle_o      (part_idle),
+      .part_clear_o     (part_clear),
+      .guard_alarm_i    (guard_alarm),
+      .keystore_alarm_i (keystore_alarm),
+      .keygen_alarm_i   (keygen_alarm),
+      .alarm_causes_o   (alarm_causes),
       .dispatch_valid_i (dispatch_valid),
       .dispatch_part_i  (dispatch.job.part),
       .core_done_valid_i(core_done_valid),
       .charge_total_i   (charge_total),
-      .clear_i          (charge_clear),
+      .charge_clear_i   (charge_clear),
       .busy_o           (busy_count),
       .charged_o        (charged_count)
   );
@@ -409,16 +408,6 @@ module srg_top
           length: '0
       };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_reset_q <= '0;
-    end else begin
-      part_reset_q <= part_reset;
-    end
-  end
-
-  assign part_clear = part_reset_q & ~part_reset;
-
   srg_keystore #(
       .CFG(CFG)
   ) u_keystore (
@@ -564,75 +553,46 @@ module srg_top
       .alarm_o        (keygen_alarm)
   );
 
-  // GUARD
-  srg_guard #(
+  // CORES AND GUARD
+  srg_cores #(
       .CFG(CFG)
-  ) u_guard (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .dispatch_valid_i   (dispatch_valid),
-      .dispatch_i         (dispatch),
-      .dispatch_slot_i    (dispatch_slot),
-      .slot_free_o        (slot_free),
-      .out_wr_i           (out_wr),
-      .out_addr_i         (out_addr),
-      .out_data_i         (out_data),
-      .ho_wr_i            (ho_wr),
-      .ho_rd_i            (ho_rd),
-      .ho_addr_i          (ho_addr),
-      .ho_wdata_i         (ho_wdata),
-      .ho_rdata_o         (ho_rdata),
-      .ho_free_i          (ho_free),
-      .ho_ready_o         (ho_ready),
-      .end_valid_i        (end_valid),
-      .end_ready_o        (end_ready),
-      .end_i              (job_end),
-      .part_reset_i       (part_reset),
-      .guard_busy_o       (guard_busy),
-      .result_valid_o     (result_valid),
-      .result_ready_i     (result_ready),
-      .result_o           (result),
+  ) u_cores (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .frame_i             (frame_phase),
+      .dispatch_valid_i    (dispatch_valid),
+      .dispatch_i          (dispatch),
+      .dispatch_slot_i     (dispatch_slot),
+      .idle_o              (core_idle),
+      .abort_i             (core_abort),
+      .slot_free_o         (slot_free),
+      .done_valid_o        (core_done_valid),
+      .done_o              (core_done),
+      .entropy_valid_i     (core_entropy_valid),
+      .entropy_word_i      (core_entropy_word),
+      .stage_req_o         (stage_req),
+      .stage_rsp_i         (stage_rsp),
+      .key_req_o           (core_key_req),
+      .key_rsp_i           (core_key_rsp),
+      .ho_free_i           (ho_free),
+      .ho_ready_o          (ho_ready),
+      .end_valid_i         (end_valid),
+      .end_ready_o         (end_ready),
+      .end_i               (job_end),
+      .part_reset_i        (part_reset),
+      .guard_busy_o        (guard_busy),
+      .result_valid_o      (result_valid),
+      .result_ready_i      (result_ready),
+      .result_o            (result),
       .slot_read_i         (slot_read),
       .slot_read_core_i    (slot_read_core),
       .slot_read_slot_i    (slot_read_slot),
       .slot_read_data_o    (slot_read_data),
       .slot_release_valid_i(slot_release_valid),
-      .slot_release_core_i(slot_release_core),
-      .slot_release_slot_i(slot_release_slot),
-      .alarm_o            (guard_alarm)
+      .slot_release_core_i (slot_release_core),
+      .slot_release_slot_i (slot_release_slot),
+      .alarm_o             (guard_alarm)
   );
-
-  // CORES
-  for (genvar core = 0; core < NumCores; core++) begin : g_core
-    srg_core #(
-        .CFG    (CFG),
-        .CORE_ID(core)
-    ) u_core (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .frame_i         (frame_phase),
-        .dispatch_valid_i(dispatch_valid[core]),
-        .dispatch_i      (dispatch),
-        .idle_o          (core_idle[core]),
-        .entropy_valid_i (core_entropy_valid[core]),
-        .entropy_word_i  (core_entropy_word[core]),
-        .abort_i         (core_abort[core]),
-        .stage_req_o     (stage_req[core]),
-        .stage_rsp_i     (stage_rsp[core]),
-        .key_req_o       (core_key_req[core]),
-        .key_rsp_i       (core_key_rsp[core]),
-        .out_wr_o        (out_wr[core]),
-        .out_addr_o      (out_addr[core]),
-        .out_data_o      (out_data[core]),
-        .ho_wr_o         (ho_wr[core]),
-        .ho_rd_o         (ho_rd[core]),
-        .ho_addr_o       (ho_addr[core]),
-        .ho_wdata_o      (ho_wdata[core]),
-        .ho_rdata_i      (ho_rdata[core]),
-        .done_valid_o    (core_done_valid[core]),
-        .done_o          (core_done[core])
-    );
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -676,10 +636,6 @@ module srg_top
   else $error("page read data withdrawn");
   // verilog_format: on
 
-  a_one_dispatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dispatch_valid))
-  else $error("two cores dispatched in one cycle");
-
   // KEY RECORDS AT DISPATCH
   logic dispatch_user;
   logic dispatch_import;
@@ -700,32 +656,6 @@ module srg_top
                    dispatch_valid != '0 && dispatch_import |->
                      key_writing[dispatch.job.key_slot] && key_quiet[dispatch.job.key_slot])
   else $error("import dispatched on key record %0d that is in use", dispatch.job.key_slot);
-
-  // A partition with nothing queued, dispatched or running has BUSY equal to CHARGED, unless a
-  // clear came while one of its jobs ran.
-  logic [NumParts-1:0] charge_skew_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      charge_skew_q <= '0;
-    end else begin
-      for (int part = 0; part < NumParts; part++) begin
-        if (charge_clear[part]) begin
-          charge_skew_q[part] <= !sched_idle[part];
-        end
-      end
-    end
-  end
-
-  for (genvar part = 0; part < NumParts; part++) begin : g_check_part
-    a_busy_equals_charged :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     sched_idle[part] && $past(sched_idle[part]) && $past(sched_idle[part], 2)
-                     && $past(sched_idle[part], 3) && !charge_skew_q[part]
-                     |-> busy_count[part] == charged_count[part])
-    else $error("partition %0d idle with BUSY %0d and CHARGED %0d", part, busy_count[part],
-                charged_count[part]);
-  end
 `endif
 
 endmodule

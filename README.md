@@ -211,7 +211,6 @@ cycles (`make test-divstep`).
 - The scrub zeroes every core RAM word, 1,025 cycles at the default build, whatever the job size.
 - The performance runs use the simulator, because Verilator's build of the default configuration
   takes longer than the runs. `make test-top-verilator` builds the two-core configuration only.
-- `srg_top.sv` has 604 lines of logic.
 - Mutants M020 (a scheduler drop flag) and M036 (a reset value in the divstep pass) survive their
   unit tests and are waived with their reasons in `mutants/waivers.tsv`.
 
