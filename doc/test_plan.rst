@@ -30,9 +30,9 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
      - ECC operations on one core (P-256 and X25519 in CI, every curve in ``test-core-ecc-full``):
        results against Python's cryptography, exact r and s, the corner cases, equal cycles equal
        to the cost functions (ten keys a private operation in CI, fifty in the full run), imports
-       over slots that hold another key's words, and the last point check forced to fail;
-       ``check-programs`` and ``check-early-ends`` run the programs and the early-end formulas on
-       the word-level model
+       over slots that hold another key's words, and the last point check forced to fail, after a
+       check that no program loads a result register by a transfer; ``check-programs`` and
+       ``check-early-ends`` run the programs and the early-end formulas on the word-level model
    * - ``test-divstep``
      - the divstep engine: inverses, gcds and exact divisions up to the largest size against
        Python, equal cycles over 50 inputs a size, the scrub, release and reset in mid-operation
