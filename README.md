@@ -97,7 +97,7 @@ Every figure below names the make target that measured it.
 | Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4849 of 0.5 (-3.02%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
 | The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal to the cost table | `make test-core-full` |
-| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys and messages per operation on every curve | `make test-core-ecc-full` |
+| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function | `make test-core-ecc-full` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.10 ns slack (synthesis estimate of the layout), 1,188k cells, 126k registers, 22.2 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
@@ -111,8 +111,8 @@ Every figure below names the make target that measured it.
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
 | Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | on the design before the key generator's fixes and the key-record claims: 562,427 cells and 11 SRAM macros on a 4.6 mm die, all 563,048 nets routed, 0 DRC, slow corner setup -0.271 ns (missed) and hold +0.386 ns, fast corner setup +2.635 ns and hold +0.176 ns | `make pnr` |
 
-Core-busy cycles of the ECC operations at the default build, scrub included (`make
-test-core-ecc` and `make test-core-ecc-full`):
+Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
+are measured by `make test-core-ecc`, P-384 and P-521 by `make test-core-ecc-full` (5,365 s).
 
 | Curve | ECDSA sign | ECDH or X25519 | Import | ECDSA verify (z nonzero joint digits) |
 | --- | --- | --- | --- | --- |
@@ -120,9 +120,6 @@ test-core-ecc` and `make test-core-ecc-full`):
 | P-384 | 1,752,968 | 1,706,638 | 1,707,107 | 704,960 + 2,070 z |
 | P-521 | 3,314,999 | 3,219,027 | 3,219,659 | 1,402,389 + 2,960 z |
 | X25519 | | 212,639 | 212,911 | |
-
-The import figures of P-384 and P-521 are those of the cost functions, because `make
-test-core-ecc-full` has not been run since the import writes whole slots.
 
 Other costs are in `doc/cost.rst`: an RSA-2048 CRT signature holds cores for 513,577 cycles, a
 512-bit Miller-Rabin round 60,968, and a 2,048-bit inversion on the divstep engine takes 37,410
