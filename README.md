@@ -112,7 +112,7 @@ Every figure below names the make target that measured it.
 | Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | on the design before the key generator's fixes and the key-record claims: 562,427 cells and 11 SRAM macros on a 4.6 mm die, all 563,048 nets routed, 0 DRC, slow corner setup -0.271 ns (missed) and hold +0.386 ns, fast corner setup +2.635 ns and hold +0.176 ns | `make pnr` |
 
 Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
-are measured by `make test-core-ecc`, P-384 and P-521 by `make test-core-ecc-full` (5,365 s).
+are measured by `make test-core-ecc`, P-384 and P-521 by `make test-core-ecc-full`.
 
 | Curve | ECDSA sign | ECDH or X25519 | Import | ECDSA verify (z nonzero joint digits) |
 | --- | --- | --- | --- | --- |
