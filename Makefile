@@ -9,8 +9,9 @@ SLANG       ?= slang
 include tools/tools.mk
 
 TESTS :=
-include $(sort $(wildcard dv/*/rules.mk))
+include $(sort $(filter-out dv/coverage/rules.mk,$(wildcard dv/*/rules.mk)))
 include $(sort $(wildcard formal/*/rules.mk))
+include dv/coverage/rules.mk
 
 .PHONY: ci
 ci: lint test elab mutants formal

@@ -8,9 +8,6 @@ COMMON_SEED   := 1
 COMMON_SOURCES = $(COMMON_FILES) $(shell cat rtl/common.f rtl/sram_models.f) \
   $(filter %.sv,$(shell cat $(COMMON_FILES)))
 
-COMMON_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
-
 # $(call common_check,LOG): the run must end in the testbench's pass line
 common_check = grep -q "^tb_common: PASS" $(1) || { tail -30 $(1); exit 1; }
 
@@ -28,19 +25,5 @@ test-common-sim: $(COMMON_SOURCES)
 	  > $(COMMON_BUILD)/sim_macros.log 2>&1 || { tail -30 $(COMMON_BUILD)/sim_macros.log; exit 1; }
 	$(call common_check,$(COMMON_BUILD)/sim_macros.log)
 
-$(COMMON_BUILD)/verilator_flops/Vtb: $(COMMON_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(COMMON_VERILATOR_FLAGS) -f $(COMMON_FILES) --top-module $(COMMON_TOP) \
-	  --Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
-
-$(COMMON_BUILD)/verilator_macros/Vtb: $(COMMON_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(COMMON_VERILATOR_FLAGS) -DSRG_SRAM_MACROS -f $(COMMON_FILES) \
-	  --top-module $(COMMON_TOP) --Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
-	  || { tail -30 $(@D)/build.log; exit 1; }
-
-test-common-verilator: $(COMMON_BUILD)/verilator_flops/Vtb $(COMMON_BUILD)/verilator_macros/Vtb
-	$(foreach build,flops macros,$(COMMON_BUILD)/verilator_$(build)/Vtb \
-	  +verilator+seed+$(COMMON_SEED) +verilator+rand+reset+2 > $(COMMON_BUILD)/verilator_$(build).log 2>&1 \
-	  || { tail -30 $(COMMON_BUILD)/verilator_$(build).log; exit 1; }; \
-	  $(call common_check,$(COMMON_BUILD)/verilator_$(build).log);) true
+# Verilator's runs are those of the coverage build (dv/coverage/rules.mk).
+test-common-verilator: verilator-common verilator-common_macros

@@ -2,6 +2,7 @@
 """Check merged Verilator coverage of the RTL against the line and branch target."""
 
 import argparse
+import glob
 import os
 import re
 import sys
@@ -117,7 +118,7 @@ def main():
     # testbenches that did not build or failed a run
     for bench in args.benches.split():
         failed = os.path.join(args.build, bench + ".failed")
-        if not os.path.exists(os.path.join(args.build, bench + ".done")):
+        if not os.path.exists(os.path.join(args.build, bench + ".built")) and not os.path.exists(failed):
             failures.append(f"testbench {bench} did not run")
         elif os.path.exists(failed):
             with open(failed) as runs:
@@ -129,12 +130,16 @@ def main():
     # points merged over instances and runs
     points = defaultdict(int)
     user = defaultdict(int)
+    bins = defaultdict(int)
     for fields, count in read_points(args.merged, root):
         kind = fields.get("t", "")
         file_name = fields["f"]
         if kind == "user" or fields.get("page", "").startswith("v_user"):
             label = fields.get("o", "") or fields.get("h", "")
             user[label.split(".")[-1]] += count
+            continue
+        if kind == "covergroup":
+            bins[fields.get("h", "")] += count
             continue
         if kind not in ("line", "branch") or not file_name.startswith("rtl/"):
             continue
@@ -210,18 +215,50 @@ def main():
     if branch_total < args.target:
         failures.append(f"branch coverage {branch_total:.1f}% is below {args.target:g}%")
 
-    # cover points of the test plan
+    # cover points of the test plan, each a cover property or a covergroup, coverpoint, cross or
+    # bin, whose every bin must be hit
     with open(args.cover_points) as listing:
         wanted = [line.split()[0] for line in listing if line.strip() and not line.startswith("#")]
     hit = 0
+    listed = 0
     for name in wanted:
-        count = sum(value for label, value in user.items() if label == name)
-        status = "hit" if count else ("missing" if name not in user else "not hit")
-        hit += bool(count)
-        print(f"cover {name:<36} {count:8} {status}")
-        if not count:
-            failures.append(f"cover point {name} {status}")
-    print(f"cover points: {hit} of {len(wanted)} hit")
+        members = sorted(label for label in bins if label == name or label.startswith(name + "."))
+        if members:
+            rows = [(label, bins[label], True) for label in members]
+        else:
+            count = sum(value for label, value in user.items() if label == name)
+            rows = [(name, count, name in user)]
+        for label, count, found in rows:
+            status = "hit" if count else ("not hit" if found else "missing")
+            listed += 1
+            hit += bool(count)
+            print(f"cover {label:<44} {count:9} {status}")
+            if not count:
+                failures.append(f"cover point {label} {status}")
+    print(f"cover points: {hit} of {listed} hit")
+
+    # wall and processor seconds of every build and run, if the rules kept them
+    times = []
+    for bench in args.benches.split():
+        for kind, pattern in (("build", "build.time"), ("runs", "*.time")):
+            spent = [0.0, 0.0]
+            files = sorted(glob.glob(os.path.join(args.build, bench, pattern)))
+            if kind == "runs":
+                files = [name for name in files if not name.endswith("build.time")]
+            for name in files:
+                with open(name) as record:
+                    fields = record.read().split()
+                if len(fields) == 3:
+                    spent[0] += float(fields[0])
+                    spent[1] += float(fields[1]) + float(fields[2])
+            if files:
+                times.append((bench, kind, len(files), spent))
+    if times:
+        print(f"{'bench':<14} {'step':<6} {'count':>5} {'wall s':>8} {'cpu s':>8}")
+        for bench, kind, count, (wall, cpu) in times:
+            print(f"{bench:<14} {kind:<6} {count:5} {wall:8.0f} {cpu:8.0f}")
+        print(f"{'total':<14} {'':<6} {'':>5} {sum(t[3][0] for t in times):8.0f} "
+              f"{sum(t[3][1] for t in times):8.0f}")
 
     for failure in failures:
         print(f"coverage: {failure}")

@@ -3,58 +3,71 @@
 # and user coverage and run with their CI arguments from random register values. The data is
 # merged and checked against the target of 90% of the RTL's lines and branches. A testbench that
 # does not build or fails a run leaves a .failed file, and the check then fails.
+# This file is read after every other rules file, so the variables of the units are known here.
 COV_BUILD   := $(BUILD)/coverage
 COV_TARGET  := 90
 COV_SEED    := 1
 COV_JOBS    ?= 2
-COV_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+COV_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
   --x-assign unique --x-initial unique --coverage-line --coverage-user --build-jobs $(COV_JOBS) \
-  -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  -CFLAGS -std=c++17 -MAKEFLAGS "$(COV_OPT)" dv/coverage/coverage.vlt
 COV_RUN_FLAGS = +verilator+seed+$(COV_SEED) +verilator+rand+reset+2
 
+# cover points bound into the units that hold them
+COV_SCHED_COVER    := dv/sched/sched_cover.sv
+COV_QMGR_COVER     := dv/qmgr/qmgr_cover.sv
+COV_KEYSTORE_COVER := dv/keystore/keystore_cover.sv
+COV_ENTROPY_COVER  := dv/keystore/entropy_cover.sv
+COV_ECC_COVER      := dv/core_ecc/eccseq_cover.sv
+
 # name, file list, top, extra build arguments
-COV_BENCHES := common mmul2 mmul8 bnalu core core_ecc qmgr regs keystore entropy sched guard divstep \
-  keygen top
-COV_common   := dv/common/tb.f tb_common
+COV_BENCHES := common common_macros mmul2 mmul8 bnalu core core_ecc qmgr regs keystore entropy \
+  sched guard divstep keygen top
+COV_common        := dv/common/tb.f tb_common
+COV_common_macros := dv/common/tb.f tb_common -DSRG_SRAM_MACROS
 COV_mmul2     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=2 $(MMUL_DEFINES) $(abspath $(MODEL_LIB))
 COV_mmul8     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=8 $(MMUL_DEFINES) $(abspath $(MODEL_LIB))
 COV_bnalu    := dv/bnalu/bnalu.f tb_bnalu
-COV_core      = dv/core/core_tb.f tb_srg_core $(abspath $(MODEL_LIB))
-COV_qmgr     := dv/qmgr/qmgr_tb.f tb_qmgr
+COV_core      = dv/core/core_tb.f tb_srg_core $(COV_ECC_COVER) $(abspath $(MODEL_LIB))
+COV_qmgr     := dv/qmgr/qmgr_tb.f tb_qmgr $(COV_QMGR_COVER)
 COV_regs     := dv/regs/regs.f tb_regs $(abspath dv/regs/regs_header.c)
-COV_keystore := dv/keystore/keystore.f tb_keystore
-COV_entropy  := dv/keystore/entropy.f tb_entropy
-COV_sched    := dv/sched/sched.f tb_sched
+COV_keystore := dv/keystore/keystore.f tb_keystore $(COV_KEYSTORE_COVER)
+COV_entropy  := dv/keystore/entropy.f tb_entropy $(COV_ENTROPY_COVER)
+COV_sched    := dv/sched/sched.f tb_sched $(COV_SCHED_COVER)
 COV_guard    := dv/guard/guard.f tb_guard
 COV_divstep   = $(DIVSTEP_FILES) $(DIVSTEP_TOP)
-COV_core_ecc  = $(CORE_ECC_FILES) $(CORE_ECC_TOP)
+COV_core_ecc  = $(CORE_ECC_FILES) $(CORE_ECC_TOP) $(COV_ECC_COVER)
 COV_keygen    = $(KEYGEN_BUILD)/keygen.f tb_keygen $(abspath $(KEYGEN_ECC).so) \
   -LDFLAGS -Wl,-rpath,$(abspath $(KEYGEN_BUILD))
-COV_top       = dv/top/tb_top.f tb_top $(abspath $(TOP_TLM_LIB).so) \
-  -LDFLAGS -Wl,-rpath,$(abspath $(TOP_BUILD))
+COV_top       = dv/top/tb_top.f tb_top +define+TB_NO_LONG_TESTS $(COV_SCHED_COVER) \
+  $(COV_QMGR_COVER) $(COV_KEYSTORE_COVER) $(COV_ENTROPY_COVER) $(COV_ECC_COVER) \
+  $(abspath $(TOP_TLM_LIB).so) -LDFLAGS -Wl,-rpath,$(abspath $(TOP_BUILD))
 
-# The top level is measured on the two-core build of the testbench, with its RSA and host tests
-# from the CI set. Its ECC and key-generation tests are left out, because this build runs about
-# 3,000 cycles a second under Verilator with coverage and one P-256 signature takes about 900,000.
+# The top level is measured on the two-core build of the testbench, with the tests of the CI set
+# that reach lines and cover points that no unit testbench reaches (doc/test_plan.rst). Its ECC,
+# key-generation and performance tests are left out of this build, because their code takes
+# longer to compile than the whole of the other builds and one P-256 signature runs for minutes.
 # The reference model is linked as a library, because Verilator would compile its C files as C++.
-COV_TOP_TESTS = $(TOP_TESTS_SMALL)
+COV_TOP_TESTS := $(TOP_TESTS_SMALL)
 
 # plusargs and the line each run must print
-COV_RUNS_common   := pass
-COV_RUNS_mmul2    := pass
-COV_RUNS_mmul8    := pass
-COV_RUNS_bnalu    := pass
-COV_RUNS_core     := pass
-COV_RUNS_qmgr     := pass
-COV_RUNS_regs     := pass
-COV_RUNS_keystore := pass
-COV_RUNS_entropy  := pass
-COV_RUNS_sched    := pass
-COV_RUNS_guard    := pass
-COV_RUNS_divstep  := pass
-COV_RUNS_core_ecc := pass
-COV_RUNS_keygen   := pass reset_in_steps
-COV_RUNS_top       = $(COV_TOP_TESTS)
+COV_RUNS_common        := pass
+COV_RUNS_common_macros := pass
+COV_RUNS_mmul2         := pass
+COV_RUNS_mmul8         := pass
+COV_RUNS_bnalu         := pass
+COV_RUNS_core          := pass
+COV_RUNS_qmgr          := pass
+COV_RUNS_regs          := pass
+COV_RUNS_keystore      := pass
+COV_RUNS_entropy       := pass
+COV_RUNS_sched         := pass
+COV_RUNS_guard         := pass
+COV_RUNS_divstep       := pass
+COV_RUNS_core_ecc      := pass
+COV_RUNS_keygen        := pass reset_in_steps
+COV_RUNS_top           := $(COV_TOP_TESTS)
 COV_ARGS_bnalu      = +vectors=$(abspath $(BNALU_BUILD)/vectors.hex)
 COV_ARGS_core       = +cases=$(abspath $(CORE_TB_BUILD)/cases_ci.txt)
 COV_ARGS_divstep    = +cases=$(abspath $(DIVSTEP_CASES))
@@ -62,33 +75,35 @@ COV_ARGS_core_ecc   = +cases=$(abspath $(CORE_ECC_BUILD)/cases_ci.txt)
 COV_ARGS_keygen     = +cases=$(abspath $(COV_KEYGEN_CASES)/$(1)) $(if $(filter-out pass,$(1)),+test=$(1))
 COV_ARGS_top        = +test=$(1) +fixtures=$(abspath $(TOP_FIXTURES)) \
   +ecc_fixtures=$(abspath $(TOP_ECC_FIXTURES)) $(TOP_SIM_ARGS)
-COV_PASS_common     := ^tb_common: PASS
-COV_PASS_mmul2      := passed, 0 failed
-COV_PASS_mmul8      := passed, 0 failed
-COV_PASS_bnalu      := ^bnalu: [0-9]* passed, 0 failed
-COV_PASS_core       := ^core: [0-9]* passed, 0 failed
-COV_PASS_qmgr       := ^qmgr: PASS
-COV_PASS_regs       := ^regs: [0-9]* passed, 0 failed
-COV_PASS_keystore   := ^keystore: [0-9]* passed, 0 failed
-COV_PASS_entropy    := ^entropy: [0-9]* passed, 0 failed
-COV_PASS_sched      := ^sched: [0-9]* passed, 0 failed
-COV_PASS_guard      := ^guard: [0-9]* passed, 0 failed
-COV_PASS_divstep    := ^divstep: [0-9]* passed, 0 failed
-COV_PASS_core_ecc   := ^core_ecc: [0-9]* jobs, [0-9]* passed, 0 failed
-COV_PASS_keygen     := ^keygen: [0-9]* passed, 0 failed
-COV_PASS_top         = ^$(1): [0-9]* passed, 0 failed
+COV_PASS_common        := ^tb_common: PASS
+COV_PASS_common_macros := ^tb_common: PASS
+COV_PASS_mmul2         := passed, 0 failed
+COV_PASS_mmul8         := passed, 0 failed
+COV_PASS_bnalu         := ^bnalu: [0-9]* passed, 0 failed
+COV_PASS_core          := ^core: [0-9]* passed, 0 failed
+COV_PASS_qmgr          := ^qmgr: PASS
+COV_PASS_regs          := ^regs: [0-9]* passed, 0 failed
+COV_PASS_keystore      := ^keystore: [0-9]* passed, 0 failed
+COV_PASS_entropy       := ^entropy: [0-9]* passed, 0 failed
+COV_PASS_sched         := ^sched: [0-9]* passed, 0 failed
+COV_PASS_guard         := ^guard: [0-9]* passed, 0 failed
+COV_PASS_divstep       := ^divstep: [0-9]* passed, 0 failed
+COV_PASS_core_ecc      := ^core_ecc: [0-9]* jobs, [0-9]* passed, 0 failed
+COV_PASS_keygen        := ^keygen: [0-9]* passed, 0 failed
+COV_PASS_top            = ^$(1): [0-9]* passed, 0 failed
 
-# Inputs made by other rules. They are made from the recipe, because those rules are read after
-# this file.
-COV_INPUTS_mmul2   = $(MODEL_LIB)
-COV_INPUTS_mmul8   = $(MODEL_LIB)
-COV_INPUTS_core    = $(MODEL_LIB) $(CORE_TB_BUILD)/cases_ci.txt
-COV_INPUTS_bnalu   = $(BNALU_BUILD)/vectors.hex
-COV_INPUTS_divstep = $(DIVSTEP_CASES)
-COV_INPUTS_core_ecc = $(CORE_ECC_BUILD)/cases_ci.txt
-COV_INPUTS_keygen  = $(KEYGEN_BUILD)/keygen.f $(KEYGEN_ECC).so \
-  $(foreach run,$(COV_RUNS_keygen),$(COV_KEYGEN_CASES)/$(run)/rsa_e3.hex)
-COV_INPUTS_top     = $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_TLM_LIB).so
+# inputs made by the units' own rules
+COV_INPUTS_mmul2    = $(MODEL_LIB)
+COV_INPUTS_mmul8    = $(MODEL_LIB)
+COV_INPUTS_core     = $(MODEL_LIB)
+COV_INPUTS_keygen   = $(KEYGEN_BUILD)/keygen.f $(KEYGEN_ECC).so
+COV_INPUTS_top      = $(TOP_TLM_LIB).so
+COV_RUN_INPUTS_bnalu    = $(BNALU_BUILD)/vectors.hex
+COV_RUN_INPUTS_core     = $(CORE_TB_BUILD)/cases_ci.txt
+COV_RUN_INPUTS_divstep  = $(DIVSTEP_CASES)
+COV_RUN_INPUTS_core_ecc = $(CORE_ECC_BUILD)/cases_ci.txt
+COV_RUN_INPUTS_keygen   = $(COV_KEYGEN_CASES)/%/rsa_e3.hex
+COV_RUN_INPUTS_top      = $(TOP_FIXTURES) $(TOP_ECC_FIXTURES)
 
 # Each run of the key generator writes its keys into its case folder, so every run has a folder
 # of its own, apart from the one of test-keygen.
@@ -98,41 +113,52 @@ $(COV_KEYGEN_CASES)/%/rsa_e3.hex: dv/keygen/keygen_cases.py
 	@mkdir -p $(@D)
 	$(KEYGEN_PYTHON) $< cases $(@D) --seed $(KEYGEN_SEED)
 
-# One build per testbench, then one target per run, so that runs of one testbench can go in
-# parallel.
-$(COV_BUILD)/%.built: FORCE
-	@mkdir -p $(COV_BUILD)/$*; rm -f $@ $(COV_BUILD)/$*.done $(COV_BUILD)/$*.failed \
-	  $(COV_BUILD)/$*/*.dat
-	@$(if $(COV_INPUTS_$*),$(MAKE) --no-print-directory $(COV_INPUTS_$*))
-	@if $(VERILATOR) $(COV_VERILATOR_FLAGS) -f $(word 1,$(COV_$*)) --top-module $(word 2,$(COV_$*)) \
-	    $(wordlist 3,99,$(COV_$*)) --Mdir $(COV_BUILD)/$*/obj -o Vtb > $(COV_BUILD)/$*/build.log 2>&1; \
-	  then echo "coverage: $* built"; \
-	  else echo "coverage: $* does not build (log $(COV_BUILD)/$*/build.log)"; \
-	    echo build > $(COV_BUILD)/$*.failed; fi
-	@touch $@
+# BUILDS AND RUNS
+# A build is always handed to Verilator, which leaves its output alone when no input changed, so
+# that only changed C++ is compiled again. A run that fails leaves no .ran file, so the next call
+# runs it again. Wall and processor seconds of each step are kept beside its log.
+cov_runs = $(addprefix $(COV_BUILD)/$(1)/,$(addsuffix .ran,$(COV_RUNS_$(1))))
 
-# Runs of a testbench are made by a second make, because the lists of top-level tests are read
-# after this file. The stem of a run is BENCH/RUN.
-cov_bench = $(firstword $(subst /, ,$(1)))
+# $(call cov_bench_rules,BENCH)
+define cov_bench_rules
+$(COV_BUILD)/$(1).built: $(COV_INPUTS_$(1)) FORCE
+	@mkdir -p $(COV_BUILD)/$(1); rm -f $$@ $(COV_BUILD)/$(1).failed $(COV_BUILD)/$(1)/*.dat \
+	  $(COV_BUILD)/$(1)/*.time
+	@TIMEFORMAT='%R %U %S'; if { time $(VERILATOR) $(COV_VERILATOR_FLAGS) -f $(word 1,$(COV_$(1))) \
+	    --top-module $(word 2,$(COV_$(1))) $(wordlist 3,99,$(COV_$(1))) --Mdir $(COV_BUILD)/$(1)/obj \
+	    -o Vtb > $(COV_BUILD)/$(1)/build.log 2>&1; } 2> $(COV_BUILD)/$(1)/build.time; \
+	  then echo "coverage: $(1) built"; touch $$@; \
+	  else echo "coverage: $(1) does not build (log $(COV_BUILD)/$(1)/build.log)"; \
+	    echo build > $(COV_BUILD)/$(1).failed; fi
 
-$(COV_BUILD)/%.done: $(COV_BUILD)/%.built
-	@$(MAKE) --no-print-directory $(addprefix $(COV_BUILD)/$*/,$(addsuffix .ran,$(COV_RUNS_$*)))
-	@touch $@
+$(COV_BUILD)/$(1)/%.ran: $(COV_BUILD)/$(1).built $(COV_RUN_INPUTS_$(1))
+	@rm -f $$@ $$(basename $$@).dat; TIMEFORMAT='%R %U %S'; \
+	if grep -qs '^build$$$$' $(COV_BUILD)/$(1).failed; then true; \
+	elif { time $(COV_BUILD)/$(1)/obj/Vtb $(COV_RUN_FLAGS) $$(call COV_ARGS_$(1),$$*) \
+	    +verilator+coverage+file+$$(basename $$@).dat > $$(basename $$@).log 2>&1; } \
+	    2> $$(basename $$@).time && grep -aq "$$(call COV_PASS_$(1),$$*)" $$(basename $$@).log; then \
+	  echo "coverage: $(1) $$* passed"; touch $$@; \
+	else echo "coverage: $(1) $$* failed (log $$(basename $$@).log)"; \
+	  echo $$* >> $(COV_BUILD)/$(1).failed; fi
 
-$(COV_BUILD)/%.ran: FORCE
-	@rm -f $@; if grep -qs '^build$$' $(COV_BUILD)/$(call cov_bench,$*).failed; then true; \
-	elif $(COV_BUILD)/$(call cov_bench,$*)/obj/Vtb $(COV_RUN_FLAGS) \
-	    $(call COV_ARGS_$(call cov_bench,$*),$(notdir $*)) \
-	    +verilator+coverage+file+$(COV_BUILD)/$*.dat > $(COV_BUILD)/$*.log 2>&1; \
-	    grep -aq "$(call COV_PASS_$(call cov_bench,$*),$(notdir $*))" $(COV_BUILD)/$*.log; then \
-	  echo "coverage: $(subst /, ,$*) passed"; \
-	else echo "coverage: $(subst /, ,$*) failed (log $(COV_BUILD)/$*.log)"; \
-	  echo $(notdir $*) >> $(COV_BUILD)/$(call cov_bench,$*).failed; fi
-	@touch $@
+# The unit's own test target may take its verdict from these runs. A failure prints the run's
+# error lines, which the mutant runs read to tell a failing test from a build that failed.
+.PHONY: verilator-$(1)
+verilator-$(1): $(call cov_runs,$(1))
+	@if grep -qs '^build$$$$' $(COV_BUILD)/$(1).failed; then \
+	  tail -30 $(COV_BUILD)/$(1)/build.log; echo "$(1): Verilator build failed"; exit 1; fi
+	@if test -f $(COV_BUILD)/$(1).failed; then \
+	  for run in $$$$(cat $(COV_BUILD)/$(1).failed); do \
+	    grep -aE '%(Error|Fatal)|[1-9][0-9]* failed' $(COV_BUILD)/$(1)/$$$$run.log | head -20; \
+	    tail -20 $(COV_BUILD)/$(1)/$$$$run.log; done; \
+	  echo "$(1): Verilator runs failed: $$$$(cat $(COV_BUILD)/$(1).failed)"; exit 1; fi
+endef
+$(foreach bench,$(COV_BENCHES),$(eval $(call cov_bench_rules,$(bench))))
 
 .PHONY: coverage
-coverage: $(addprefix $(COV_BUILD)/,$(addsuffix .done,$(COV_BENCHES)))
-	verilator_coverage -write $(COV_BUILD)/merged.dat $(COV_BUILD)/*/*.dat
+coverage: $(foreach bench,$(COV_BENCHES),$(call cov_runs,$(bench)))
+	@rm -f $(COV_BUILD)/merged.dat
+	verilator_coverage -write $(COV_BUILD)/merged.dat $(wildcard $(COV_BUILD)/*/*.dat)
 	python3 dv/coverage/coverage.py $(COV_BUILD)/merged.dat --target $(COV_TARGET) \
 	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.txt \
 	  --build $(COV_BUILD) --benches "$(COV_BENCHES)"

@@ -39,15 +39,8 @@ test-divstep-sim: $(DIVSTEP_CASES) $(DIVSTEP_HALF) $(DIVSTEP_SOURCES)
 	  || { grep -av '^\s*Time:' $(DIVSTEP_BUILD)/sim_half.log | tail -30; exit 1; }
 	@$(call divstep_check,$(DIVSTEP_BUILD)/sim_half.log)
 
-$(DIVSTEP_BUILD)/verilator/Vtb: $(DIVSTEP_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(DIVSTEP_VERILATOR_FLAGS) -f $(DIVSTEP_FILES) --top-module $(DIVSTEP_TOP) \
-	  --Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
-
-test-divstep-verilator: $(DIVSTEP_BUILD)/verilator/Vtb $(DIVSTEP_CASES)
-	$< +cases=$(DIVSTEP_CASES) +verilator+seed+$(DIVSTEP_SEED) +verilator+rand+reset+2 \
-	  > $(DIVSTEP_BUILD)/verilator.log 2>&1 || { tail -30 $(DIVSTEP_BUILD)/verilator.log; exit 1; }
-	@$(call divstep_check,$(DIVSTEP_BUILD)/verilator.log)
+# Verilator's run is that of the coverage build (dv/coverage/rules.mk).
+test-divstep-verilator: verilator-divstep
 
 # LINE AND BRANCH COVERAGE
 # Verilator counts both for the engine's own files over the default build's cases. Not in CI.

@@ -1,11 +1,7 @@
-# Guard alone: slots, release order, hand-over entries and alarm causes.
-
-GUARD_BUILD := $(BUILD)/guard
+# Guard alone: slots, release order, hand-over entries and alarm causes. The test is the run of
+# the coverage build (dv/coverage/rules.mk), with assertions on.
 
 .PHONY: test-guard
 TESTS += test-guard
 
-test-guard:
-	mkdir -p $(GUARD_BUILD)
-	$(call sim_run,dv/guard/guard.f,tb_guard,1,) 2>&1 | tee $(GUARD_BUILD)/sim.log
-	grep -q "^guard: [0-9]* passed, 0 failed" $(GUARD_BUILD)/sim.log
+test-guard: verilator-guard

@@ -121,9 +121,7 @@ perf-flood: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 	@$(call top_perf,flood,flood)
 
 # Verilator runs the top-level coverage set from random register values (dv/coverage/rules.mk).
-test-top-verilator: $(COV_BUILD)/top.done
-	@! test -f $(COV_BUILD)/top.failed || { echo "top: Verilator runs failed:"; \
-	  cat $(COV_BUILD)/top.failed; exit 1; }
+test-top-verilator: verilator-top
 
 # ECC TESTS
 # The one-core build lets a test control the entropy words a job takes.

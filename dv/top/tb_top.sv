@@ -349,6 +349,8 @@ module tb_top;
 
     // Each test runs in a fork of its own, so that Verilator makes a function of it alone. One
     // function that holds every test with its tasks inlined is too large to compile.
+    // TB_NO_LONG_TESTS leaves out the performance, ECC and key-generation tests, whose fork alone
+    // is most of the C++ that Verilator writes.
     case (test_name)
       "smoke":
       fork
@@ -446,6 +448,7 @@ module tb_top;
       fork
         test_charges();
       join
+`ifndef TB_NO_LONG_TESTS
       "perf_sign":
       fork
         test_perf_sign();
@@ -467,6 +470,7 @@ module tb_top;
         if (test_name.substr(0, 2) == "kg_") run_keygen_test(test_name);
         else run_ecc_test(test_name);
       join
+`endif
     endcase
 
     if (alarm_reported) begin

@@ -1,0 +1,4 @@
+`verilator_config
+// Testbench code is neither counted nor instrumented. Cover properties and covergroups still count.
+coverage_off -file "dv/*"
+coverage_off -file "*/dv/*"
