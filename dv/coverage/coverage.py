@@ -54,8 +54,20 @@ def read_points(path, root):
             yield fields, int(count)
 
 
+def function_lines(file_name, name):
+    """First and last line of a function of an RTL file, or None."""
+    first = None
+    with open(file_name) as source:
+        for number, text in enumerate(source, 1):
+            if first is None and re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text):
+                first = number
+            elif first is not None and re.match(r"\s*endfunction\b", text):
+                return first, number
+    return None
+
+
 def read_exclusions(path):
-    """Each line: file, lines (all, N or N-M) and a reason, tab separated."""
+    """Each line: file, lines (all, N, N-M or the name of a function) and a reason, tab separated."""
     exclusions = []
     problems = []
     with open(path) as table:
@@ -72,8 +84,15 @@ def read_exclusions(path):
             elif re.fullmatch(r"\d+(-\d+)?", lines):
                 first, _, last = lines.partition("-")
                 first, last = int(first), int(last or first)
+            elif re.fullmatch(r"function \w+", lines):
+                found = function_lines(file_name, lines.split()[1]) if os.path.exists(file_name) \
+                    else None
+                if not found:
+                    problems.append(f"{path}:{number}: no {lines} in {file_name}")
+                    continue
+                first, last = found
             else:
-                problems.append(f"{path}:{number}: lines must be all, N or N-M")
+                problems.append(f"{path}:{number}: lines must be all, N, N-M or function NAME")
                 continue
             exclusions.append([os.path.normpath(file_name), first, last, reason, 0])
     return exclusions, problems

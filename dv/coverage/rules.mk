@@ -69,9 +69,9 @@ COV_RUNS_core_ecc      := pass
 COV_RUNS_keygen        := pass reset_in_steps
 COV_RUNS_top           := $(COV_TOP_TESTS)
 COV_ARGS_bnalu      = +vectors=$(abspath $(BNALU_BUILD)/vectors.hex)
-COV_ARGS_core       = +cases=$(abspath $(CORE_TB_BUILD)/cases_ci.txt)
+COV_ARGS_core       = +cases=$(abspath $(COV_CORE_CASES))
 COV_ARGS_divstep    = +cases=$(abspath $(DIVSTEP_CASES))
-COV_ARGS_core_ecc   = +cases=$(abspath $(CORE_ECC_BUILD)/cases_ci.txt)
+COV_ARGS_core_ecc   = +cases=$(abspath $(COV_CORE_ECC_CASES))
 COV_ARGS_keygen     = +cases=$(abspath $(COV_KEYGEN_CASES)/$(1)) $(if $(filter-out pass,$(1)),+test=$(1))
 COV_ARGS_top        = +test=$(1) +fixtures=$(abspath $(TOP_FIXTURES)) \
   +ecc_fixtures=$(abspath $(TOP_ECC_FIXTURES)) $(TOP_SIM_ARGS)
@@ -99,11 +99,26 @@ COV_INPUTS_core     = $(MODEL_LIB)
 COV_INPUTS_keygen   = $(KEYGEN_BUILD)/keygen.f $(KEYGEN_ECC).so
 COV_INPUTS_top      = $(TOP_TLM_LIB).so
 COV_RUN_INPUTS_bnalu    = $(BNALU_BUILD)/vectors.hex
-COV_RUN_INPUTS_core     = $(CORE_TB_BUILD)/cases_ci.txt
+COV_RUN_INPUTS_core     = $(COV_CORE_CASES)
 COV_RUN_INPUTS_divstep  = $(DIVSTEP_CASES)
-COV_RUN_INPUTS_core_ecc = $(CORE_ECC_BUILD)/cases_ci.txt
+COV_RUN_INPUTS_core_ecc = $(COV_CORE_ECC_CASES)
 COV_RUN_INPUTS_keygen   = $(COV_KEYGEN_CASES)/%/rsa_e3.hex
 COV_RUN_INPUTS_top      = $(TOP_FIXTURES) $(TOP_ECC_FIXTURES)
+
+# The core testbenches take fewer keys here than in their unit tests. The further keys of the unit
+# tests repeat the equal-cycle checks and reach no line or branch that these do not.
+COV_CORE_CASES     := $(COV_BUILD)/core/cases.txt
+COV_CORE_ECC_CASES := $(COV_BUILD)/core_ecc/cases.txt
+
+$(COV_CORE_CASES): dv/core/fixtures.py $(CORE_TB_DIRECTED)
+	@mkdir -p $(@D)
+	$(CORE_TB_PYTHON) dv/core/fixtures.py $@ --seed $(CORE_TB_SEED) --keys 4 \
+	  $(addprefix --directed ,$(CORE_TB_DIRECTED))
+
+$(COV_CORE_ECC_CASES): $(CORE_ECC_SCRIPTS)
+	@mkdir -p $(@D)
+	cd dv/core_ecc && $(CORE_ECC_PYTHON) cases.py $(abspath $@) --seed $(CORE_ECC_SEED) --set ci \
+	  --private 2
 
 # Each run of the key generator writes its keys into its case folder, so every run has a folder
 # of its own, apart from the one of test-keygen.
