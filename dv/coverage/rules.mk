@@ -8,9 +8,10 @@ COV_BUILD   := $(BUILD)/coverage
 COV_TARGET  := 90
 COV_SEED    := 1
 COV_JOBS    ?= 2
+COV_JOBS_top ?= 4  # the longest build, split into as many compile units as jobs
 COV_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-  --x-assign unique --x-initial unique --coverage-line --coverage-user --build-jobs $(COV_JOBS) \
+  --x-assign unique --x-initial unique --coverage-line --coverage-user \
   -CFLAGS -std=c++17 -MAKEFLAGS "$(COV_OPT)" dv/coverage/coverage.vlt
 COV_RUN_FLAGS = +verilator+seed+$(COV_SEED) +verilator+rand+reset+2
 
@@ -139,7 +140,8 @@ define cov_bench_rules
 $(COV_BUILD)/$(1).built: $(COV_INPUTS_$(1)) FORCE
 	@mkdir -p $(COV_BUILD)/$(1); rm -f $$@ $(COV_BUILD)/$(1).failed $(COV_BUILD)/$(1)/*.dat \
 	  $(COV_BUILD)/$(1)/*.time
-	@TIMEFORMAT='%R %U %S'; if { time $(VERILATOR) $(COV_VERILATOR_FLAGS) -f $(word 1,$(COV_$(1))) \
+	@TIMEFORMAT='%R %U %S'; if { time $(VERILATOR) $(COV_VERILATOR_FLAGS) \
+	    --build-jobs $(or $(COV_JOBS_$(1)),$(COV_JOBS)) -f $(word 1,$(COV_$(1))) \
 	    --top-module $(word 2,$(COV_$(1))) $(wordlist 3,99,$(COV_$(1))) --Mdir $(COV_BUILD)/$(1)/obj \
 	    -o Vtb > $(COV_BUILD)/$(1)/build.log 2>&1; } 2> $(COV_BUILD)/$(1)/build.time; \
 	  then echo "coverage: $(1) built"; touch $$@; \
