@@ -389,39 +389,139 @@ Coverage
 --------
 
 ``make coverage`` builds every unit testbench and the top-level testbench under Verilator with
-line, branch and user coverage, runs each with its CI arguments from random register values, and
-merges the data with ``verilator_coverage``. The check counts the points of ``rtl/`` merged over
-instances and runs, reports them per unit and in total, and fails below 90% of lines or of
-branches, when a testbench does not build or fails a run, or when a cover point of
-``dv/coverage/cover_points.txt`` is not hit. Testbench files are not counted. Every unit below
-90% is listed with its uncovered lines, and the whole list is written to
-``build/coverage/gaps.txt``.
+line, branch and user coverage, runs each from random register values, and merges the data with
+``verilator_coverage``. The check counts the points of ``rtl/`` merged over instances and runs,
+reports them per unit and in total, and fails below 90% of lines or of branches, when a testbench
+does not build or fails a run, or when a cover point of ``dv/coverage/cover_points.txt`` is not
+hit. It also prints the wall and processor seconds of every build and run. Every unit below 90% is
+listed with its uncovered lines, and the whole list is written to ``build/coverage/gaps.txt``.
 
 Verilator counts a line point per block of statements and a branch point per arm of each
-``if``, ``case`` and conditional operator. Exclusions are listed in
-``dv/coverage/exclusions.tsv``, each with its reason. Today they are the behavioral models of the
-SRAM macros, which synthesis replaces by the macros, and the RAM wrappers' functions that pick
-the macro tiling at elaboration. Code that no build elaborates (generate branches of other
-configurations) has no points and is not counted either.
+``if``, ``case`` and conditional operator. Testbench files are compiled without counters
+(``dv/coverage/coverage.vlt``), which keeps the builds small, while their cover properties and
+covergroups still count. Exclusions are listed in ``dv/coverage/exclusions.tsv``, each with its
+reason, by line range or by function name. They are the behavioral models of the SRAM macros,
+which synthesis replaces by the macros, and functions that are evaluated only at elaboration
+(the RAM wrappers' choice of macro tiling, the key generator's cost tables, small primes and
+Barrett constants). Code that no build elaborates (generate branches of other configurations) has
+no points and is not counted either. The common cells are measured with their RAMs in flops and
+on the macro models, so both branches of the RAM wrappers count.
 
-The top level is measured on the two-core build of ``tb_top`` (two cores, four partitions,
-2,048 bits), which also runs most CI top-level tests. It runs the RSA and host tests of the CI
-set on that build (``TOP_TESTS_SMALL``). The ECC and key-generation tests of the same build are
-left out. Under Verilator with coverage the build simulates about 3,000 cycles per second of
-processor time, so a P-256 signature (about 900,000 cycles) takes five minutes and an RSA-512
-key generation takes hours. The ECC sequencer and the divstep engine are therefore measured by
-their unit testbenches (``core_ecc`` and ``divstep``). The key generator is measured only where
-the top-level RSA tests reach it.
+Cover points
+~~~~~~~~~~~~
 
-We run each top-level test in a ``fork`` of its own. Verilator inlines every task at each call,
+The cover points of the plan are cover properties and covergroups in checker modules that are
+bound into the units from ``dv/`` (``dv/sched/sched_cover.sv``, ``dv/qmgr/qmgr_cover.sv``,
+``dv/keystore/keystore_cover.sv``, ``dv/keystore/entropy_cover.sv`` and
+``dv/core_ecc/eccseq_cover.sv``, besides the covers of ``dv/qmgr/qmgr_props.sv`` and
+``dv/keystore/keystore_props.sv``). The coverage builds add the first five to the units that hold
+their targets, and the top-level build adds them all. ``dv/coverage/cover_points.txt`` lists
+every point with its meaning. A covergroup, coverpoint or cross named there stands for each of its
+bins, and the report prints every bin with its count.
+
+- Scheduler: a partition in debt, and a waiting partition passed over twice.
+- Queue manager: records on the ring and in the overflow FIFO, a paused ring that resumes, a
+  resume while the overflow FIFO holds the partition's records, the return to the ring once the
+  FIFO is empty, a ring at its quota, full read and write bursts, and a partition reset that
+  finds a job in each of the ten stages of the job table (``cg_reset_stage``).
+- Key store: refused reads, zeroizations and their read-back, and the state of the record that
+  each user, writer or zeroization claim finds (``cg_key_record``: not owned, no record, free,
+  in use, held by a writer, zeroizing).
+- ECC sequencer: every end of a job (``cg_ecc_end``), early ends included.
+- Entropy: words to a core and to key generation, the source held while every FIFO is full, a
+  health failure, reserved words streamed after it, and the latch cleared.
+
+Verilator runs covergroups with plain coverpoints and crosses under ``--coverage-user``. It
+ignores ``binsof`` and ``get_coverage()`` returns 0, so the plan's covergroups use neither, and
+their counts are read from the coverage data.
+
+Runs shared with the unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each Verilator build and run is a make target of its own (``verilator-<bench>``), so one make
+call runs it once for every target that needs it. Where the Verilator run serves as the unit
+test, ``make test`` takes its verdict from that run, with assertions on, and ``make coverage``
+merges the data it left. The other units keep their simulator runs in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Unit
+     - ``make test``
+     - Verilator run of ``make coverage``
+   * - bnalu, guard
+     - the Verilator run alone
+     - the same run
+   * - common
+     - the simulator (four-state, RAMs in flops and on macros) and the Verilator runs
+     - the same Verilator runs (flops and macros)
+   * - divstep
+     - the simulator (default and 2,048-bit builds) and the Verilator run
+     - the same Verilator run
+   * - mmul
+     - the simulator at 2, 3, 5 and 8 PEs
+     - 2 and 8 PEs
+   * - core, core_ecc
+     - the simulator on the CI cases
+     - the CI cases with 4 signing keys instead of 50 (``core``) and 2 random private jobs a
+       curve instead of 10 (``core_ecc``)
+   * - keygen
+     - the simulator, both runs
+     - both runs
+   * - regs, sched, qmgr, keystore, entropy
+     - the simulator, on every build the unit test names
+     - the default build
+   * - top
+     - the simulator
+     - the tests below, on the two-core build
+
+The scheduler, the queue manager and the key store keep the simulator, because their proved
+properties run there as concurrent SVA on every cycle of the unit test. The other units keep it
+for their mutants. A mutant run copies the tree and runs the unit test from an empty build
+folder, so a test on Verilator pays a whole Verilator build for every mutant. The simulator
+compiles and runs most unit tests in a few seconds to a minute, against 28 to 345 seconds of
+processor time for a Verilator build of a unit. The longest simulator runs are ``test-core``
+(292 s of processor time) and ``test-core-ecc`` (283 s). Their Verilator builds (345 s and
+102 s) and runs would cost as much or more per mutant, and they have ten mutants between them, so
+moving them would save little. Their coverage runs take fewer keys instead. With them the ECC and
+exponent sequencers measure 96.2% and 96.1% of lines, against 96.1% and 95.9% in the former
+measurement on the whole CI cases. That former run was made on an earlier design, so the two
+sets have not been compared on one design.
+
+A Verilator run that fails prints its error lines, which start with the simulation time for an
+assertion (``[3165] %Error: ...``). The mutant script takes those for a kill, and a build error
+for none. Two mutants of the ALU planted in a copy of the tree were killed by ``test-bnalu`` on
+Verilator, and a syntax error was reported as a build that failed.
+
+Top level
+~~~~~~~~~
+
+The top level is measured on the two-core build of ``tb_top`` (two cores, four partitions, 2,048
+bits) with the RSA and host tests of the CI set (``TOP_TESTS_SMALL``). Its coverage build defines
+``TB_NO_LONG_TESTS``, which leaves the performance, ECC and key-generation tests out of the
+testbench. Their fork was most of the C++ that Verilator wrote for the whole testbench (381 MB,
+with one function of 388,000 lines), against 69 MB without them, and one P-256 signature runs
+for minutes under coverage. The ECC sequencer, the key generator and the divstep engine are
+therefore measured by their own testbenches (``core_ecc``, ``keygen`` and ``divstep``), and the
+top level adds the paths between the units that the RSA and host tests take, the queue
+manager's resets against every job stage among them.
+
+Each top-level test runs in a ``fork`` of its own. Verilator inlines every task at each call,
 and with all tests in one process the testbench became a single function of 828,000 lines of
-C++ that did not compile in half an hour. Split by test, the build took 28 minutes with two
-compile jobs on a loaded machine.
+C++ that did not compile in half an hour. Verilator joins its C++ files into as many compile
+units as it has build jobs, so the top-level build takes four (``COV_JOBS_top``) and the unit
+builds two (``COV_JOBS``).
 
-The figures below are from one run of the ``make coverage`` testbenches, merged and checked as
-the target does. The key generator's own testbench is not in the set, because its models divide
-8,192-bit numbers, which Verilator refuses. Lines meet the target and branches do not, so the
-check fails.
+Results
+~~~~~~~
+
+The figures below come from one run of every coverage build and run of ``make coverage`` on a
+shared machine whose load average was between 10 and 27 on eight processors. The top-level runs
+came from a build of the same testbench and RTL with two compile jobs, merged with the unit data
+and checked as the target does. ``make coverage`` fails: the queue manager's testbench does not
+build under Verilator, the key generator's testbench fails both of its runs there (README, known
+issues), branches stay below 90%, and 13 of the 47 cover bins are not hit.
 
 .. list-table::
    :header-rows: 1
@@ -433,77 +533,104 @@ check fails.
      - 100.0% (44/44)
      - 100.0% (64/64)
    * - common
-     - 100.0% (11/11)
-     - 100.0% (30/30)
+     - 100.0% (14/14)
+     - 100.0% (34/34)
    * - core
-     - 81.9% (59/72)
+     - 96.6% (56/58)
      - 97.6% (162/166)
    * - divstep
      - 100.0% (154/154)
      - 100.0% (232/232)
    * - eccseq
-     - 96.1% (769/800)
-     - 96.1% (73/76)
+     - 96.2% (777/808)
+     - 97.4% (74/76)
    * - entropy
      - 100.0% (15/15)
      - 100.0% (26/26)
    * - expseq
-     - 95.9% (583/608)
-     - 96.4% (106/110)
+     - 96.1% (588/612)
+     - 98.2% (110/112)
    * - guard
      - 100.0% (29/29)
      - 100.0% (48/48)
    * - keygen
-     - 25.9% (51/197)
-     - 27.9% (63/226)
+     - 28.7% (54/188)
+     - 29.6% (61/206)
    * - keystore
-     - 96.8% (30/31)
-     - 100.0% (68/68)
+     - 98.0% (49/50)
+     - 95.8% (92/96)
    * - mmul
      - 94.5% (86/91)
      - 95.0% (76/80)
    * - qmgr
-     - 91.0% (201/221)
-     - 95.2% (295/310)
+     - 81.6% (186/228)
+     - 91.2% (292/320)
    * - regs
-     - 99.4% (171/172)
-     - 94.7% (108/114)
+     - 99.4% (175/176)
+     - 94.9% (112/118)
    * - sched
-     - 99.0% (98/99)
-     - 98.4% (124/126)
+     - 99.0% (102/103)
+     - 97.7% (127/130)
    * - top
-     - 100.0% (2/2)
-     - 100.0% (6/6)
+     - 100.0% (3/3)
+     - 100.0% (8/8)
    * - total
-     - 90.5% (2,303/2,546)
-     - 88.0% (1,481/1,682)
+     - 90.6% (2,332/2,573)
+     - 88.5% (1,518/1,716)
 
-All ten cover points are hit, ``quota_reached`` by the queue manager test's case that holds a
-ring at a quota of two. The top-level runs alone give 55.4% of lines and 73.6% of branches.
+The key generator's points come only from the top-level RSA tests, because its own runs stop at
+their first failure before Verilator writes any data. Without it the other units give 95.5% of
+lines (2,278/2,385) and 96.5% of branches (1,457/1,510). The queue manager is measured through
+the top-level runs alone, so its ECC costs and validation, and seven of the ten stages of
+``cg_reset_stage`` (a job in ``DESC``, ``CHECK``, ``STAGE``, ``READ``, ``READY``, ``ZERO`` or
+``END`` when its partition is reset), are not reached. The covers of ``dv/qmgr/qmgr_props.sv``
+(``record_on_ring``, ``record_to_overflow``, ``reset_with_jobs``, ``quota_reached``,
+``full_read_burst``, ``full_write_burst``) are bound into the queue manager's own testbench only,
+so they report as missing. Every other cover point is hit, each key record state and every ECC
+end among them. All uncovered lines are listed in ``build/coverage/gaps.txt`` after a run.
 
-The units below 90% are these:
+The top-level tests were chosen from the coverage of all 23 RSA and host tests of the CI set,
+measured one by one against the unit data. ``crt`` and ``public`` take 650 and 512 s of processor
+time and add 12 points that no other run reaches (branches of the queue manager's zeroization
+engine, of its staging and of a CRT record), which the queue manager's own testbench reaches once
+it builds. They are left out with ``smoke``, ``entropy``, ``random``, ``cq_full``,
+``composite_import``, ``reset_idle`` and ``part_reset_idle``, which add nothing. With all 23 the
+totals are 90.8% of lines and 89.0% of branches. Every reset test stays in the set, because the
+resets against the job stages come only from them.
 
-- ``keygen`` (25.9% of lines, 27.9% of branches in the table, which predates its own testbench
-  under Verilator). That testbench now runs there through a DPI model of the wide arithmetic, and
-  alone it gives 75.7% of lines (140/185) and 94.3% of branches (183/194). The lines it misses
-  are functions evaluated only at elaboration (the cost tables, the sieve's constants, the small
-  primes), arms of package functions that return at once and that Verilator folds without
-  counters although the tests take them, a slot lost in mid-generation and a failed qinv, which
-  no test models, defensive ``default`` arms, and the steps that only the partition-reset run
-  reaches. The whole target has not been re-run with it.
-- ``core`` (81.9% of lines, 97.6% of branches). The misses are the bank and RAM selection
-  functions of ``srg_core_rams.sv`` (lines 97-100, 117-119 and 352-355), the drain state's
-  wait and the default arm of the job state machine in ``srg_core.sv`` (lines 121 and 142).
+The processor time of each step, in seconds, was:
 
-Without the key generator the other units give 95.9% of lines and 97.4% of branches. Every
-uncovered line is listed in ``build/coverage/gaps.txt`` after a run.
+.. list-table::
+   :header-rows: 1
 
-The measured parts of one run took these wall times with two jobs on a machine whose load
-average was about 30 on eight cores: 28.6 minutes for the top-level build, 1 to 3.5 minutes for
-each unit build, 1,918 seconds for the 19 top-level runs one after another (public 448 s and
-crt 523 s the longest), about 10 minutes for the ``core`` run and 183 seconds for ``core_ecc``.
-``make coverage`` was not timed from start to end. It does not fit the half hour of CI on such a
-machine, so it stays a separate target.
+   * - Step
+     - Wall
+     - Processor
+   * - 15 unit builds (``core`` 345, ``qmgr`` 463 until it failed, ``keystore`` 230, ``regs``
+       215, the others 28 to 109)
+     - 51 to 688 each
+     - 1,965
+   * - unit runs (``core`` 337, ``core_ecc`` 156, the others 1 to 40)
+     - 1 to 882 each
+     - 632
+   * - top-level build, two compile jobs
+     - 3,135
+     - 1,238
+   * - 14 top-level runs (``charges`` 179, ``reset_crt_in_flight`` 115, ``part_reset_crt`` 91,
+       ``key_isolation`` 79, the others 1 to 38)
+     - 1 to 547 each
+     - 595
+   * - total
+     -
+     - 4,430
+
+The former set took 1,918 s of wall time for its 19 top-level runs alone, and its top-level build
+took 28.6 minutes, with the ECC, key-generation and performance tests compiled in. ``make
+coverage`` was not timed from start to end, because the load of the shared machine made a single
+run take longer than the time that was left. Its processor time is the total above, about 74
+minutes, of which the failed ``qmgr`` build is 8. On eight free processors the longest chain is
+the top-level build followed by its longest run, so we estimate 12 to 15 minutes of wall time, and
+on two processors about 40 minutes. Both are estimates from the steps above, not measurements.
 
 Cases not yet covered
 ---------------------

@@ -46,11 +46,14 @@ COV_top       = dv/top/tb_top.f tb_top +define+TB_NO_LONG_TESTS $(COV_SCHED_COVE
   $(abspath $(TOP_TLM_LIB).so) -LDFLAGS -Wl,-rpath,$(abspath $(TOP_BUILD))
 
 # The top level is measured on the two-core build of the testbench, with the tests of the CI set
-# that reach lines and cover points that no unit testbench reaches (doc/test_plan.rst). Its ECC,
+# that reach lines or cover points that no unit testbench reaches, and every reset test, because
+# those give the partition resets against the job stages (doc/test_plan.rst). Its ECC,
 # key-generation and performance tests are left out of this build, because their code takes
 # longer to compile than the whole of the other builds and one P-256 signature runs for minutes.
 # The reference model is linked as a library, because Verilator would compile its C files as C++.
-COV_TOP_TESTS := $(TOP_TESTS_SMALL)
+COV_TOP_TESTS := unsupported modexp malformed cq_fail key_isolation overflow_quota charges \
+  global_reset part_reset part_reset_crt reset_access reset_crt_in_flight part_reset_read \
+  part_reset_write
 
 # plusargs and the line each run must print
 COV_RUNS_common        := pass
@@ -106,8 +109,8 @@ COV_RUN_INPUTS_core_ecc = $(COV_CORE_ECC_CASES)
 COV_RUN_INPUTS_keygen   = $(COV_KEYGEN_CASES)/%/rsa_e3.hex
 COV_RUN_INPUTS_top      = $(TOP_FIXTURES) $(TOP_ECC_FIXTURES)
 
-# The core testbenches take fewer keys here than in their unit tests. The further keys of the unit
-# tests repeat the equal-cycle checks and reach no line or branch that these do not.
+# The core testbenches take fewer keys here than in their unit tests, whose further keys repeat
+# the equal-cycle checks.
 COV_CORE_CASES     := $(COV_BUILD)/core/cases.txt
 COV_CORE_ECC_CASES := $(COV_BUILD)/core_ecc/cases.txt
 

@@ -81,7 +81,9 @@ test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make
 test-top-keygen-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
 perf-flood`, `make coverage`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
 `synth-keystore`, `synth-qmgr`, `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
-`make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`.
+`make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`. `make coverage` shares its
+Verilator builds and runs with `make test`, so both are best made in one make call, where each
+shared run is made once (`doc/test_plan.rst`, Coverage).
 
 ## Measured results
 
@@ -153,14 +155,23 @@ cycles (`make test-divstep`).
   registers among them) that reach outputs are still unknown. The GDS merge, KLayout DRC and LVS
   have not been run. The macro pins are off the Metal2 grid, and 64 power stripes graze a macro
   supply pin without a via (no power-grid connectivity check was run).
-- `make coverage` fails. Its last whole measurement gave 90.5% of lines and 88.0% of branches
-  against 90% (`doc/test_plan.rst`), with the key generator at 25.9% and 27.9% because its
-  testbench did not run under Verilator. That testbench now runs there, and the key generator
-  measures 75.7% of lines and 94.3% of branches from it alone. The uncovered lines are listed in
-  `doc/test_plan.rst`, some of them elaboration-time functions and arms that Verilator does not
-  count. The whole target has not been run since, and it takes longer than an hour, so it is not
-  part of CI. The top level is measured on the two-core build with its RSA and host tests only,
-  and the core's RAM selection functions leave the core at 81.9% of lines.
+- `make coverage` fails, because two unit testbenches do not run under Verilator 5.052 on the
+  merged design. The queue manager's testbench does not build ("Circular logic when ordering
+  code", then an internal error), with or without coverage, although the top level that holds the
+  queue manager builds. The key generator's testbench builds but fails both runs: every candidate
+  draw is rejected until the watchdog ends the run, also without coverage and with random or zero
+  register values, while the simulator passes it. The queue manager is therefore measured only
+  through the top-level runs, and the key generator only where the top-level RSA tests reach it.
+  Measured that way, the RTL gives 90.6% of lines and 88.5% of branches against 90%, and 13 of
+  the 47 cover bins are not hit: seven stages of a job at a partition reset and the six covers
+  bound into the queue manager's own testbench (`doc/test_plan.rst`, Coverage). Without the key
+  generator the other units give 95.5% and 96.5%. `make coverage` was not timed from start to
+  end. Its steps took about 74 minutes of processor time (the failed queue manager build 8 of
+  them), and 12 to 15 minutes of wall time on eight free processors is an estimate, not a
+  measurement. It is not part of CI.
+- Verilator does not count the case arms of a function that combinational logic calls, although
+  the tests take every arm, so the core's RAM selection functions are excluded with that reason
+  (`dv/coverage/exclusions.tsv`).
 - The queue manager's exactly-once and write-order proofs are bounded (depths 33 and 26). They
   reach one error record on the ring but no job that writes result data, and they use one AXI
   window per partition where the builds have four. The scheduler's proofs run at two cores and
