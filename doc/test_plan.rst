@@ -511,7 +511,8 @@ Each top-level test runs in a ``fork`` of its own. Verilator inlines every task 
 and with all tests in one process the testbench became a single function of 828,000 lines of
 C++ that did not compile in half an hour. Verilator joins its C++ files into as many compile
 units as it has build jobs, so the top-level build takes four (``COV_JOBS_top``) and the unit
-builds two (``COV_JOBS``).
+builds two (``COV_JOBS``). Under ``make -j``, Verilator's compiles take their slots from the
+calling make, so the job count of that call bounds every compiler and run together.
 
 Results
 ~~~~~~~
