@@ -11,10 +11,17 @@ include tools/tools.mk
 TESTS :=
 include $(sort $(wildcard dv/*/rules.mk))
 include $(sort $(wildcard formal/*/rules.mk))
+include mutants/rules.mk
 
-.PHONY: ci
-ci: lint test elab mutants formal
-	@echo "ci: lint, test, elab, mutants and formal passed"
+# CI runs these targets one after another (.ci/run), each on every processor.
+CI_TARGETS := lint test elab coverage mutants formal
+
+.PHONY: ci ci-targets
+ci: $(CI_TARGETS)
+	@echo "ci: $(CI_TARGETS) passed"
+
+ci-targets:
+	@echo $(CI_TARGETS)
 
 # Tests that are known to fail stay in the suite. They run, their outcome is printed, and they do
 # not stop the run. Each one has a line in the known-issues list of README.md.
