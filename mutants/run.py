@@ -64,26 +64,34 @@ def locate(row, tree):
     return lines, number
 
 
-def apply(row, tree):
-    """Replace the row's old line by its new one, keeping the indentation."""
-    path = tree / row["file"]
-    lines, number = locate(row, tree)
+def mutate(row, source, destination):
+    """Write the row's file from the tree at source into destination, with the old line replaced
+    by the new one and its indentation kept."""
+    lines, number = locate(row, source)
     text = lines[number]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number] = indent + row["new"] + ("\n" if text.endswith("\n") else "")
-    path.write_text("".join(lines))
+    destination.write_text("".join(lines))
+
+
+def apply(row, tree):
+    mutate(row, tree, tree / row["file"])
+
+
+def clean_environment():
+    return {key: value for key, value in os.environ.items()
+            if key not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
 
 
 def run_test(tree, test, log, timeout, runtime_mark):
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
     start = time.monotonic()
     try:
         with log.open("w") as output:
             result = subprocess.run(["make", "-C", str(tree), test, "BUILD=build"], stdout=output,
-                                    stderr=subprocess.STDOUT, timeout=timeout, env=environment)
+                                    stderr=subprocess.STDOUT, timeout=timeout,
+                                    env=clean_environment())
     except subprocess.TimeoutExpired:
-        return "timeout", time.monotonic() - start
+        return "timed out", time.monotonic() - start
     if result.returncode == 0:
         return "survived", time.monotonic() - start
     text = log.read_text(errors="replace")
@@ -93,6 +101,32 @@ def run_test(tree, test, log, timeout, runtime_mark):
     return "no build", time.monotonic() - start
 
 
+def run_proof(target, build, log, timeout):
+    """Run a row's proof target on the unmutated tree. Only exit 0 within the time-out is a proof,
+    and the target itself must end with a pass line."""
+    try:
+        with log.open("w") as output:
+            result = subprocess.run(["make", "-C", str(ROOT), target, f"BUILD={build}"],
+                                    stdout=output, stderr=subprocess.STDOUT, timeout=timeout,
+                                    env=clean_environment())
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    return "proved" if result.returncode == 0 else "proof failed"
+
+
+def read_notes(path, what):
+    notes = {}
+    for fields in read_names(path) if path.exists() else []:
+        if len(fields) != 2 or not fields[1].strip():
+            sys.exit(f"mutants: {path}: {what} needs an id and a second field: {fields}")
+        notes[fields[0]] = fields[1]
+    return notes
+
+
+def plural(count, word):
+    return f"{count} {word}" if count == 1 else f"{count} {word}s"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("table", type=Path)
@@ -100,30 +134,44 @@ def main():
     parser.add_argument("--waivers", type=Path, default=ROOT / "mutants/waivers.tsv")
     parser.add_argument("--known", type=Path, default=ROOT / "mutants/known_survivors.tsv",
                         help="survivors still without a test, each also in the known issues")
+    parser.add_argument("--proofs", type=Path, default=ROOT / "mutants/proofs.tsv",
+                        help="rows with an equivalence proof, each with the make target that runs it")
     parser.add_argument("--ids", nargs="*", help="run these rows only")
+    parser.add_argument("--write", nargs=2, metavar=("ID", "FILE"),
+                        help="write the mutated file of one row to FILE and stop")
     parser.add_argument("--work", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--proof-timeout", type=float, default=1800.0)
     parser.add_argument("--runtime-mark", default=os.environ.get("SIM_RUNTIME_MARK", ""),
                         help="regular expression of the simulator's run-time messages")
     args = parser.parse_args()
 
+    table = read_rows(args.table)
+    by_id = {row["id"]: row for row in table}
+
+    # ONE MUTATED FILE
+    if args.write:
+        name, destination = args.write
+        if name not in by_id:
+            sys.exit(f"mutants: no such row: {name}")
+        try:
+            mutate(by_id[name], ROOT, Path(destination))
+        except RuntimeError as error:
+            sys.exit(f"mutants: {error}")
+        return
+
     joined = {fields[0] for fields in read_names(args.joined)}
-    waivers = {}
-    for fields in read_names(args.waivers):
-        if len(fields) != 2 or not fields[1].strip():
-            sys.exit(f"mutants: {args.waivers}: a waiver needs an id and a reason: {fields}")
-        waivers[fields[0]] = fields[1]
+    waivers = read_notes(args.waivers, "a waiver")
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
-    known = {}
-    for fields in read_names(args.known) if args.known.exists() else []:
-        if len(fields) != 2 or not fields[1].strip():
-            sys.exit(f"mutants: {args.known}: a known survivor needs an id and a reason: {fields}")
-        known[fields[0]] = fields[1]
-    table = read_rows(args.table)
+    known = read_notes(args.known, "a known survivor")
+    proofs = read_notes(args.proofs, "a proof")
+    unknown = sorted((set(waivers) | set(known) | set(proofs)) - set(by_id))
+    if unknown:
+        sys.exit(f"mutants: waivers, known survivors or proofs name no row: {' '.join(unknown)}")
     if args.ids:
         ids = [name for item in args.ids for name in item.split(",") if name]
-        missing = sorted(set(ids) - {row["id"] for row in table})
+        missing = sorted(set(ids) - set(by_id))
         if missing:
             sys.exit(f"mutants: no such row: {' '.join(missing)}")
         rows = [row for row in table if row["id"] in ids]
@@ -154,6 +202,8 @@ def main():
         limits[test] = max(120.0, 4 * seconds)
 
     # MUTANTS
+    # A survivor with a proof runs the proof, which reads the unmutated tree and writes its own
+    # mutated copy of the row's file.
     def one(row):
         tree = args.work / row["id"]
         copy_tree(tree)
@@ -162,6 +212,9 @@ def main():
                               limits[row["test"]], args.runtime_mark)
         if outcome == "killed":
             shutil.rmtree(tree)
+        if outcome == "survived" and row["id"] in proofs:
+            outcome = run_proof(proofs[row["id"]], args.work / f"proof_{row['id']}",
+                                args.work / f"proof_{row['id']}.log", args.proof_timeout)
         return row, outcome
 
     try:
@@ -170,20 +223,53 @@ def main():
     except RuntimeError as error:
         sys.exit(f"mutants: {error}")
 
-    failed = 0
+    # REPORT
+    # Only a failure seen while the test ran is a kill, and only a proof that ran and passed is an
+    # equivalence. A build error, a time-out or a failed proof leaves the row unresolved.
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survivor": 0, "not run": 0}
+    problems = []
     with (args.work / "results.tsv").open("w") as report:
         for row, outcome in results:
-            waived = outcome == "survived" and row["id"] in waivers
-            listed = outcome == "survived" and row["id"] in known
-            stale = outcome == "killed" and row["id"] in known
-            failed += (outcome != "killed" and not waived and not listed) or stale
-            note = f"waived: {waivers[row['id']]}" if waived else ""
-            note = f"known survivor: {known[row['id']]}" if listed else note
-            note = "killed, take it off the known survivors" if stale else note
-            report.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}\t{note}\n")
-            print(f"{row['id']} {row['unit']:8} {row['kind']:8} {outcome} {note}".rstrip())
-    print(f"mutants: {len(results) - failed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+            name = row["id"]
+            note = ""
+            if outcome == "killed":
+                counts["killed"] += 1
+                for listing, path in ((waivers, args.waivers), (known, args.known),
+                                      (proofs, args.proofs)):
+                    if name in listing:
+                        note = f"killed, take it off {path.name}"
+                        problems.append(f"{name} is killed and still in {path.name}")
+            elif outcome == "proved":
+                counts["proved"] += 1
+                note = f"proved equivalent by make {proofs[name]}"
+                if name in waivers:
+                    note += f", take it off {args.waivers.name}"
+                    problems.append(f"{name} is proved and still waived")
+            elif outcome in ("no build", "timed out"):
+                counts["not run"] += 1
+                note = "the test did not run to a verdict, which is no kill"
+                problems.append(f"{name}: {outcome}, see {args.work}/{name}.log")
+            elif name in waivers:
+                counts["waived"] += 1
+                note = f"waived: {waivers[name]}"
+            else:
+                counts["survivor"] += 1
+                note = f"known survivor: {known[name]}" if name in known else "not waived"
+                if outcome != "survived":
+                    note = f"{outcome} (see {args.work}/proof_{name}.log), {note}"
+                problems.append(f"{name} survives its test and is not waived")
+            report.write(f"{name}\t{row['unit']}\t{row['test']}\t{outcome}\t{note}\n")
+            print(f"{name} {row['unit']:8} {row['kind']:8} {outcome} {note}".rstrip())
+
+    for problem in problems:
+        print(f"mutants: {problem}")
+    summary = (f"mutants: {plural(len(results), 'row')}, {counts['killed']} killed, "
+               f"{counts['proved']} proved equivalent, {counts['waived']} waived, "
+               f"{plural(counts['survivor'], 'survivor')}")
+    if counts["not run"]:
+        summary += f", {counts['not run']} without a verdict (build error or time-out)"
+    print(summary)
+    sys.exit(1 if problems else 0)
 
 
 if __name__ == "__main__":
