@@ -368,10 +368,15 @@ formal:
 
 # MUTANTS
 # Deliberate one-line faults of the units listed in mutants/joined.txt, each run against its test.
+# A survivor listed in mutants/proofs.tsv runs its proof (mutants/rules.mk). The target fails on
+# a survivor that is neither proved nor waived, on more than two waivers, and on a row whose test
+# did not build or ran past its time-out.
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+
 .PHONY: mutants
 mutants:
 	SIM_RUNTIME_MARK='$(SIM_RUNTIME_MARK)' python3 mutants/run.py --work $(abspath $(BUILD))/mutants \
-	  mutants/table.tsv
+	  --jobs $(MUTANT_JOBS) mutants/table.tsv
 
 .PHONY: clean
 clean:
