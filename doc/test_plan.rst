@@ -502,8 +502,60 @@ The measured parts of one run took these wall times with two jobs on a machine w
 average was about 30 on eight cores: 28.6 minutes for the top-level build, 1 to 3.5 minutes for
 each unit build, 1,918 seconds for the 19 top-level runs one after another (public 448 s and
 crt 523 s the longest), about 10 minutes for the ``core`` run and 183 seconds for ``core_ecc``.
-``make coverage`` was not timed from start to end. It does not fit the half hour of CI on such a
-machine, so it stays a separate target.
+``make coverage`` was not timed from start to end. It runs in CI as one of the targets of
+``make ci``.
+
+Mutants
+-------
+
+A mutant is a one-line fault in the RTL of a unit, kept as a row of ``mutants/table.tsv`` with
+the file, line, old and new text, and the unit test that should find it. ``mutants/draw.py``
+draws new rows from the files listed for each unit in ``mutants/units.tsv``. Rows are only added.
+A row leaves the table only when it no longer builds or its line is gone. The rows of the units
+in ``mutants/joined.txt`` run in ``make mutants``, and ``make mutants`` runs in CI.
+
+Each row is planted in a copy of the tree under ``build/mutants``, never in the product, and its
+test runs there. Every test first runs without a mutant and must pass. Four times its wall time,
+and at least 120 s, is the time-out of its mutants. A row ends in one of these outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - Rule
+   * - killed
+     - the test fails with a message raised while the simulation ran (an assertion, the
+       checker's count of failures or the testbench's cycle watchdog)
+   * - proved equivalent
+     - the test passes, the row is listed in ``mutants/proofs.tsv``, and its proof target ran and
+       passed
+   * - waived
+     - the test passes and the row is listed in ``mutants/waivers.tsv`` with its reason
+   * - survivor
+     - the test passes and the row is neither proved nor waived, even when it is listed in
+       ``mutants/known_survivors.tsv``
+   * - no verdict
+     - the test did not build or ran past its time-out, which is never taken for a kill
+
+The run prints one line a row and closes with the count of each outcome, for example
+``mutants: 57 rows, 55 killed, 1 proved equivalent, 1 waived, 0 survivors``. It fails when a row
+survives, has no verdict, or is still listed as a waiver, a proof or a known survivor after a
+kill, and when more than two rows are waived. ``make mutants MUTANT_JOBS=2`` sets the number of
+rows that run at once (half the processors by default), and ``python3 mutants/run.py --ids``
+runs single rows.
+
+A proof writes the row's file with the fault applied and its module renamed, and proves it equal
+to the original by SymbiYosys on a miter that compares every output in every cycle from reset.
+``make mutant-proof-M036`` proves M036, the clear value of the divstep pass's sign register of
+y, by induction in about 20 s. The miter takes the pass's own input rules as assumptions (a pass
+starts only when idle and with at least one word, which ``div_size_ok`` ensures), and the
+mutated copy's multipliers hand on the original's products, whose operands it proves equal. The
+proof fails with the word rule left out and with a fault in the sign register's feed.
+
+M020 sets a scheduler CRT record's drop flag to zero in the partition-reset branch. It is waived
+on an argument from the reset protocol, which no tool has checked. M041 is listed as a known
+survivor, so ``make mutants`` fails while it survives.
 
 Cases not yet covered
 ---------------------

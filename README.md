@@ -73,13 +73,16 @@ the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
-`make ci` runs lint, the test suite, elaboration by synthesis, the mutants and the formal proofs,
-as CI does (`.ci/run` installs the packages it needs first: make, a C compiler, OpenSSL's headers
-and Python's cryptography). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
+`make ci` runs lint, the test suite, elaboration by synthesis, line and branch coverage, the
+mutants and the formal proofs. CI runs `.ci/run`, which installs the packages it needs (make, a C
+compiler, Perl, OpenSSL's headers, Python and its cryptography package) and then runs the same
+targets one after another on every processor, printing each target's wall and processor time and
+those of the whole run (`doc/test_plan.rst`, section CI). The EDA tools and how the Makefile
+reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
 test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make
 test-top-keygen-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
-perf-flood`, `make coverage`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
+perf-flood`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
 `synth-keystore`, `synth-qmgr`, `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
 `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`.
 
@@ -158,8 +161,8 @@ cycles (`make test-divstep`).
   testbench did not run under Verilator. That testbench now runs there, and the key generator
   measures 75.7% of lines and 94.3% of branches from it alone. The uncovered lines are listed in
   `doc/test_plan.rst`, some of them elaboration-time functions and arms that Verilator does not
-  count. The whole target has not been run since, and it takes longer than an hour, so it is not
-  part of CI. The top level is measured on the two-core build with its RSA and host tests only,
+  count. The whole target has not been run since. It took longer than an hour when last
+  measured, and it is now part of `make ci`. The top level is measured on the two-core build with its RSA and host tests only,
   and the core's RAM selection functions leave the core at 81.9% of lines.
 - The queue manager's exactly-once and write-order proofs are bounded (depths 33 and 26). They
   reach one error record on the ring but no job that writes result data, and they use one AXI
@@ -213,11 +216,13 @@ cycles (`make test-divstep`).
   takes longer than the runs. `make test-top-verilator` builds the two-core configuration only.
 - `srg_top.sv` has 604 lines of logic. The multiplier's and the ALU's request and response ports,
   and the job on the scheduler's input, are not yet type parameters.
-- Mutants M020 (a scheduler drop flag) and M036 (a reset value in the divstep pass) survive their
-  unit tests and are waived with their reasons in `mutants/waivers.tsv`. M041 (the ECC
+- Mutant M020 (a scheduler drop flag) survives its unit test and is waived in
+  `mutants/waivers.tsv` on an argument from the reset protocol that no tool has checked. M036 (the
+  clear value of a sign register in the divstep pass) survives its test too and is proved equal
+  to the design by `make mutant-proof-M036`, under the pass's own input rules. M041 (the ECC
   sequencer's bank tracking after a transfer into a result register) survives because no program
-  makes such a transfer, and is listed in `mutants/known_survivors.tsv` until a proof or test
-  covers it.
+  makes such a transfer. It is listed in `mutants/known_survivors.tsv`, and `make mutants`, and
+  with it `make ci`, fails until a proof or test covers it.
 
 ## Repository
 
