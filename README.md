@@ -94,10 +94,10 @@ Every figure below names the make target that measured it.
 | --- | --- | --- | --- |
 | 1,024-bit Montgomery product, 8 PEs | at most 170 cycles | 164 cycles | `make test-mmul` |
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
-| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,678 cycles; 721.4 after the first four completions) | `make perf-sign` |
-| Shares for weights 1:2:4:8 over 3 million cycles, mixed job sizes | within 5% | 0.0695, 0.1383, 0.2671, 0.5251 (+4.29%, +3.75%, +0.15%, -1.55% of the weighted share) | `make perf-fair` |
-| Light-load job start after the first core frees | at most 200 cycles | every one of 71 light-load jobs within the bound, the latest 8 cycles after the first core freed | `make perf-fair` |
-| Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4849 of 0.5 (-3.02%) | `make perf-flood` |
+| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,693 cycles; 721.4 after the first four completions) | `make perf-sign` |
+| Shares for weights 1:2:4:8 over 3 million cycles, mixed job sizes | within 5% | 0.0693, 0.1374, 0.2684, 0.5250 (+3.93%, +3.04%, +0.63%, -1.57% of the weighted share) | `make perf-fair` |
+| Light-load job start after the first core frees | at most 200 cycles | every one of 67 light-load jobs within the bound, the latest 8 cycles after the first core freed | `make perf-fair` |
+| Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
 | The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal to the cost table | `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys and messages per operation on every curve | `make test-core-ecc-full` |
