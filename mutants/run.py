@@ -200,6 +200,7 @@ def main():
             sys.exit(f"mutants: {test} fails without a mutant ({outcome}), "
                      f"see {args.work}/baseline_{test}.log")
         limits[test] = max(120.0, 4 * seconds)
+        print(f"mutants: {test} passes without a mutant in {seconds:.0f} s", flush=True)
 
     # MUTANTS
     # A survivor with a proof runs the proof, which reads the unmutated tree and writes its own
@@ -215,6 +216,7 @@ def main():
         if outcome == "survived" and row["id"] in proofs:
             outcome = run_proof(proofs[row["id"]], args.work / f"proof_{row['id']}",
                                 args.work / f"proof_{row['id']}.log", args.proof_timeout)
+        print(f"mutants: {row['id']} {outcome}", flush=True)
         return row, outcome
 
     try:
