@@ -190,17 +190,21 @@ def main():
 
     # BASELINE
     # Each test must pass unmutated, and its time sets the time-out of its mutants.
-    limits = {}
-    for test in sorted({row["test"] for row in rows}):
+    def baseline(test):
         tree = args.work / f"baseline_{test}"
         copy_tree(tree)
         outcome, seconds = run_test(tree, test, args.work / f"baseline_{test}.log", 1800,
                                     args.runtime_mark)
-        if outcome != "survived":
-            sys.exit(f"mutants: {test} fails without a mutant ({outcome}), "
-                     f"see {args.work}/baseline_{test}.log")
-        limits[test] = max(120.0, 4 * seconds)
-        print(f"mutants: {test} passes without a mutant in {seconds:.0f} s", flush=True)
+        print(f"mutants: {test} without a mutant {outcome} in {seconds:.0f} s", flush=True)
+        return test, outcome, seconds
+
+    limits = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test, outcome, seconds in pool.map(baseline, sorted({row["test"] for row in rows})):
+            if outcome != "survived":
+                sys.exit(f"mutants: {test} fails without a mutant ({outcome}), "
+                         f"see {args.work}/baseline_{test}.log")
+            limits[test] = max(120.0, 4 * seconds)
 
     # MUTANTS
     # A survivor with a proof runs the proof, which reads the unmutated tree and writes its own
