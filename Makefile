@@ -27,6 +27,11 @@ ci-targets:
 # not stop the run. Each one has a line in the known-issues list of README.md.
 KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
 
+# Of the performance runs on the default build, the flooding run fits the time of CI and runs
+# with the tests. The signature rate and fairness runs take over twice as long and stay separate
+# targets (doc/test_plan.rst, section CI).
+TESTS += perf-flood
+
 .PHONY: test
 test: $(filter-out $(KNOWN_FAILING),$(TESTS))
 	@mkdir -p $(BUILD); for known in $(KNOWN_FAILING); do \
