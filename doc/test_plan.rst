@@ -54,7 +54,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
        a P-256 key generation on every shipped build, so that every parameter is tested at both
        ends of its range (outside CI)
    * - ``perf-sign``, ``perf-fair``, ``perf-flood``
-     - the performance and fairness targets on the default build (outside CI)
+     - the performance and fairness targets on the default build (``perf-flood`` in
+       ``make test``, the other two outside CI)
 
 Top-level checks
 ----------------
@@ -556,6 +557,57 @@ proof fails with the word rule left out and with a fault in the sign register's 
 M020 sets a scheduler CRT record's drop flag to zero in the partition-reset branch. It is waived
 on an argument from the reset protocol, which no tool has checked. M041 is listed as a known
 survivor, so ``make mutants`` fails while it survives.
+
+CI
+--
+
+CI runs ``.ci/run``. It installs the Debian packages that the flow needs beside the tools of the
+machine, then runs each target of ``CI_TARGETS`` in the Makefile (lint, test, elab, coverage,
+mutants and formal) in turn with ``make -j`` on every processor, and goes on to the next target
+after a failure. It prints each target's wall time and processor time, then the whole run's wall
+time and the user and system time of every process it started, package installation included.
+The figures are also written to ``build/ci_times.txt``, and the run fails if any target failed.
+``.ci/run TARGET`` runs only the targets named.
+
+The whole of CI should take about 30 minutes on eight processors and well under 120 minutes on
+two, so its processor time is the figure to watch. Each target below was timed once on a machine
+of 8 processors shared with other work, whose load average is given beside the figure, so the
+wall times are longer than on an idle machine. Processor time is the user and system time of
+every process of the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Jobs
+     - Wall
+     - Processor
+     - Load average
+   * - ``make lint``
+     - 1
+     - 1,284 s
+     - 744 s
+     - 21 to 26
+   * - ``make perf-sign``
+     - 1
+     - 1,276 s
+     - 812 s
+     - 0.1 to 31
+   * - ``make perf-fair``
+     - 1
+     - 1,195 s
+     - 777 s
+     - 0.1 to 28
+   * - ``make perf-flood``
+     - 1
+     - 437 s
+     - 332 s
+     - 21 to 27
+
+``perf-sign`` and ``perf-fair`` ran side by side. ``perf-flood`` is part of ``make test``,
+because it adds about five minutes of processor time in one job. ``perf-sign`` and ``perf-fair``
+would add 1,589 s of processor time between them, most of half an hour on two processors, and
+each is a single simulation of over 13 minutes, so they stay outside CI.
 
 Cases not yet covered
 ---------------------

@@ -82,9 +82,11 @@ reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
 test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make
 test-top-keygen-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
-perf-flood`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
+synth` (and the unit targets `make synth-mmul`, `synth-sched`,
 `synth-keystore`, `synth-qmgr`, `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
-`make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`.
+`make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`. The flooding run (`make
+perf-flood`) is part of `make test`, while the signature rate and fairness runs take over 13
+minutes of processor time each and stay outside CI (`doc/test_plan.rst`, section CI).
 
 ## Measured results
 
