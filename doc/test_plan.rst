@@ -606,8 +606,9 @@ every process of the target.
 
 ``perf-sign`` and ``perf-fair`` ran side by side. ``perf-flood`` is part of ``make test``,
 because it adds about five minutes of processor time in one job. ``perf-sign`` and ``perf-fair``
-would add 1,589 s of processor time between them, most of half an hour on two processors, and
-each is a single simulation of over 13 minutes, so they stay outside CI.
+would add 1,589 s of processor time between them, about 13 minutes on two processors. Each is
+also a single simulation of over 13 minutes, which would set the length of the test stage on
+eight processors, so they stay outside CI.
 
 Cases not yet covered
 ---------------------
