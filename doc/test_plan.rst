@@ -539,8 +539,8 @@ and at least 120 s, is the time-out of its mutants. A row ends in one of these o
    * - no verdict
      - the test did not build or ran past its time-out, which is never taken for a kill
 
-The run prints one line a row and closes with the count of each outcome, for example
-``mutants: 57 rows, 55 killed, 1 proved equivalent, 1 waived, 0 survivors``. It fails when a row
+The run prints each row's outcome as it ends, then a line a row, and closes with the count of
+each outcome. It fails when a row
 survives, has no verdict, or is still listed as a waiver, a proof or a known survivor after a
 kill, and when more than two rows are waived. ``make mutants MUTANT_JOBS=2`` sets the number of
 rows that run at once (half the processors by default), and ``python3 mutants/run.py --ids``
@@ -556,7 +556,9 @@ proof fails with the word rule left out and with a fault in the sign register's 
 
 M020 sets a scheduler CRT record's drop flag to zero in the partition-reset branch. It is waived
 on an argument from the reset protocol, which no tool has checked. M041 is listed as a known
-survivor, so ``make mutants`` fails while it survives.
+survivor, so ``make mutants`` fails while it survives. The last run of the whole table closed with
+``mutants: 57 rows, 54 killed, 1 proved equivalent, 1 waived, 1 survivor`` and failed on M041
+(``make mutants``).
 
 CI
 --
@@ -588,6 +590,11 @@ every process of the target.
      - 1,284 s
      - 744 s
      - 21 to 26
+   * - ``make mutants``
+     - 2
+     - 1,852 s
+     - 3,275 s
+     - 22 to 14
    * - ``make perf-sign``
      - 1
      - 1,276 s
