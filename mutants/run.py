@@ -195,7 +195,8 @@ def main():
         copy_tree(tree)
         outcome, seconds = run_test(tree, test, args.work / f"baseline_{test}.log", 1800,
                                     args.runtime_mark)
-        print(f"mutants: {test} without a mutant {outcome} in {seconds:.0f} s", flush=True)
+        verdict = "passed" if outcome == "survived" else outcome
+        print(f"mutants: {test} without a mutant {verdict} in {seconds:.0f} s", flush=True)
         return test, outcome, seconds
 
     limits = {}
