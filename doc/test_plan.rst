@@ -595,6 +595,11 @@ every process of the target.
      - 1,852 s
      - 3,275 s
      - 22 to 14
+   * - ``make test``
+     - 2
+     - over 3,034 s
+     - not measured
+     - 8 to 27
    * - ``make perf-sign``
      - 1
      - 1,276 s
@@ -610,6 +615,11 @@ every process of the target.
      - 437 s
      - 332 s
      - 21 to 27
+
+``make test`` was stopped after 3,034 s at two jobs, with 79 simulations passed and none failed,
+so its processor time was not measured. ``make elab``, ``make formal`` and the whole of
+``.ci/run`` have not been timed. The mutant run's processor time alone is about 55 minutes on two
+processors, where it runs one row at a time.
 
 ``perf-sign`` and ``perf-fair`` ran side by side. ``perf-flood`` is part of ``make test``,
 because it adds about five minutes of processor time in one job. ``perf-sign`` and ``perf-fair``
