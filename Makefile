@@ -12,14 +12,26 @@ TESTS :=
 include $(sort $(filter-out dv/coverage/rules.mk,$(wildcard dv/*/rules.mk)))
 include $(sort $(wildcard formal/*/rules.mk))
 include dv/coverage/rules.mk
+include mutants/rules.mk
 
-.PHONY: ci
-ci: lint test elab mutants formal
-	@echo "ci: lint, test, elab, mutants and formal passed"
+# CI runs these targets one after another (.ci/run), each on every processor.
+CI_TARGETS := lint test elab coverage mutants formal
+
+.PHONY: ci ci-targets
+ci: $(CI_TARGETS)
+	@echo "ci: $(CI_TARGETS) passed"
+
+ci-targets:
+	@echo $(CI_TARGETS)
 
 # Tests that are known to fail stay in the suite. They run, their outcome is printed, and they do
 # not stop the run. Each one has a line in the known-issues list of README.md.
 KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
+
+# Of the performance runs on the default build, the flooding run fits the time of CI and runs
+# with the tests. The signature rate and fairness runs take over twice as long and stay separate
+# targets (doc/test_plan.rst, section CI).
+TESTS += perf-flood
 
 .PHONY: test
 test: $(filter-out $(KNOWN_FAILING),$(TESTS))
@@ -362,10 +374,15 @@ formal:
 
 # MUTANTS
 # Deliberate one-line faults of the units listed in mutants/joined.txt, each run against its test.
+# A survivor listed in mutants/proofs.tsv runs its proof (mutants/rules.mk). The target fails on
+# a survivor that is neither proved nor waived, on more than two waivers, and on a row whose test
+# did not build or ran past its time-out.
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+
 .PHONY: mutants
 mutants:
 	SIM_RUNTIME_MARK='$(SIM_RUNTIME_MARK)' python3 mutants/run.py --work $(abspath $(BUILD))/mutants \
-	  mutants/table.tsv
+	  --jobs $(MUTANT_JOBS) mutants/table.tsv
 
 .PHONY: clean
 clean:

@@ -60,7 +60,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
        a P-256 key generation on every shipped build, so that every parameter is tested at both
        ends of its range (outside CI)
    * - ``perf-sign``, ``perf-fair``, ``perf-flood``
-     - the performance and fairness targets on the default build (outside CI)
+     - the performance and fairness targets on the default build (``perf-flood`` in
+       ``make test``, the other two outside CI)
 
 Top-level checks
 ----------------
@@ -750,6 +751,127 @@ run take longer than the time that was left. Its processor time is the total abo
 minutes, of which the failed ``qmgr`` build is 8. On eight free processors the longest chain is
 the top-level build followed by its longest run, so we estimate 12 to 15 minutes of wall time, and
 on two processors about 40 minutes. Both are estimates from the steps above, not measurements.
+
+Mutants
+-------
+
+A mutant is a one-line fault in the RTL of a unit, kept as a row of ``mutants/table.tsv`` with
+the file, line, old and new text, and the unit test that should find it. ``mutants/draw.py``
+draws new rows from the files listed for each unit in ``mutants/units.tsv``. Rows are only added.
+A row leaves the table only when it no longer builds or its line is gone. The rows of the units
+in ``mutants/joined.txt`` run in ``make mutants``, and ``make mutants`` runs in CI.
+
+Each row is planted in a copy of the tree under ``build/mutants``, never in the product, and its
+test runs there. Every test first runs without a mutant and must pass. Four times its wall time,
+and at least 120 s, is the time-out of its mutants. A row ends in one of these outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - Rule
+   * - killed
+     - the test fails with a message raised while the simulation ran (an assertion, the
+       checker's count of failures or the testbench's cycle watchdog)
+   * - proved equivalent
+     - the test passes, the row is listed in ``mutants/proofs.tsv``, and its proof target ran and
+       passed
+   * - waived
+     - the test passes and the row is listed in ``mutants/waivers.tsv`` with its reason
+   * - survivor
+     - the test passes and the row is neither proved nor waived, even when it is listed in
+       ``mutants/known_survivors.tsv``
+   * - no verdict
+     - the test did not build or ran past its time-out, which is never taken for a kill
+
+The run prints each row's outcome as it ends, then a line a row, and closes with the count of
+each outcome. It fails when a row
+survives, has no verdict, or is still listed as a waiver, a proof or a known survivor after a
+kill, and when more than two rows are waived. ``make mutants MUTANT_JOBS=2`` sets the number of
+rows that run at once (half the processors by default), and ``python3 mutants/run.py --ids``
+runs single rows.
+
+A proof writes the row's file with the fault applied and its module renamed, and proves it equal
+to the original by SymbiYosys on a miter that compares every output in every cycle from reset.
+``make mutant-proof-M036`` proves M036, the clear value of the divstep pass's sign register of
+y, by induction in about 20 s. The miter takes the pass's own input rules as assumptions (a pass
+starts only when idle and with at least one word, which ``div_size_ok`` ensures), and the
+mutated copy's multipliers hand on the original's products, whose operands it proves equal. The
+proof fails with the word rule left out and with a fault in the sign register's feed.
+
+M020 sets a scheduler CRT record's drop flag to zero in the partition-reset branch. It is waived
+on an argument from the reset protocol, which no tool has checked. M041 is listed as a known
+survivor, so ``make mutants`` fails while it survives. The last run of the whole table closed with
+``mutants: 57 rows, 54 killed, 1 proved equivalent, 1 waived, 1 survivor`` and failed on M041
+(``make mutants``).
+
+CI
+--
+
+CI runs ``.ci/run``. It installs the Debian packages that the flow needs beside the tools of the
+machine, then runs each target of ``CI_TARGETS`` in the Makefile (lint, test, elab, coverage,
+mutants and formal) in turn with ``make -j`` on every processor, and goes on to the next target
+after a failure. It prints each target's wall time and processor time, then the whole run's wall
+time and the user and system time of every process it started, package installation included.
+The figures are also written to ``build/ci_times.txt``, and the run fails if any target failed.
+``.ci/run TARGET`` runs only the targets named.
+
+The whole of CI should take about 30 minutes on eight processors and well under 120 minutes on
+two, so its processor time is the figure to watch. Each target below was timed once on a machine
+of 8 processors shared with other work, whose load average is given beside the figure, so the
+wall times are longer than on an idle machine. Processor time is the user and system time of
+every process of the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Jobs
+     - Wall
+     - Processor
+     - Load average
+   * - ``make lint``
+     - 1
+     - 1,284 s
+     - 744 s
+     - 21 to 26
+   * - ``make mutants``
+     - 2
+     - 1,852 s
+     - 3,275 s
+     - 22 to 14
+   * - ``make test``
+     - 2
+     - over 3,034 s
+     - not measured
+     - 8 to 27
+   * - ``make perf-sign``
+     - 1
+     - 1,276 s
+     - 812 s
+     - 0.1 to 31
+   * - ``make perf-fair``
+     - 1
+     - 1,195 s
+     - 777 s
+     - 0.1 to 28
+   * - ``make perf-flood``
+     - 1
+     - 437 s
+     - 332 s
+     - 21 to 27
+
+``make test`` was stopped after 3,034 s at two jobs, with 79 simulations passed and none failed,
+so its processor time was not measured. ``make elab``, ``make formal`` and the whole of
+``.ci/run`` have not been timed. The mutant run's processor time alone is about 55 minutes on two
+processors, where it runs one row at a time.
+
+``perf-sign`` and ``perf-fair`` ran side by side. ``perf-flood`` is part of ``make test``,
+because it adds about five minutes of processor time in one job. ``perf-sign`` and ``perf-fair``
+would add 1,589 s of processor time between them, about 13 minutes on two processors. Each is
+also a single simulation of over 13 minutes, which would set the length of the test stage on
+eight processors, so they stay outside CI.
 
 Cases not yet covered
 ---------------------

@@ -74,17 +74,22 @@ the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
-`make ci` runs lint, the test suite, elaboration by synthesis, the mutants and the formal proofs,
-as CI does (`.ci/run` installs the packages it needs first: make, a C compiler, OpenSSL's headers
-and Python's cryptography). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
+`make ci` runs lint, the test suite, elaboration by synthesis, line and branch coverage, the
+mutants and the formal proofs. CI runs `.ci/run`, which installs the packages it needs (make, a C
+compiler, Perl, OpenSSL's headers, Python and its cryptography package) and then runs the same
+targets one after another on every processor, printing each target's wall and processor time and
+those of the whole run (`doc/test_plan.rst`, section CI). The EDA tools and how the Makefile
+reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
 test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make test-top-keygen-long`,
 `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
-perf-flood`, `make coverage`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
+coverage`, `make synth` (and the unit targets `make synth-mmul`, `synth-sched`,
 `synth-keystore`, `synth-qmgr`, `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
-`make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`. `make coverage` shares its
-Verilator builds and runs with `make test`, so both are best made in one make call, where each
-shared run is made once (`doc/test_plan.rst`, Coverage).
+`make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check`. The flooding run (`make
+perf-flood`) is part of `make test`, while the signature rate and fairness runs take over 13
+minutes of processor time each and stay outside CI (`doc/test_plan.rst`, section CI). `make
+coverage` shares its Verilator builds and runs with `make test`, so both are best made in one make
+call, where each shared run is made once (`doc/test_plan.rst`, Coverage).
 
 ## Measured results
 
@@ -94,10 +99,10 @@ Every figure below names the make target that measured it.
 | --- | --- | --- | --- |
 | 1,024-bit Montgomery product, 8 PEs | at most 170 cycles | 164 cycles | `make test-mmul` |
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
-| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,678 cycles; 721.4 after the first four completions) | `make perf-sign` |
-| Shares for weights 1:2:4:8 over 3 million cycles, mixed job sizes | within 5% | 0.0695, 0.1383, 0.2671, 0.5251 (+4.29%, +3.75%, +0.15%, -1.55% of the weighted share) | `make perf-fair` |
-| Light-load job start after the first core frees | at most 200 cycles | every one of 71 light-load jobs within the bound, the latest 8 cycles after the first core freed | `make perf-fair` |
-| Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4849 of 0.5 (-3.02%) | `make perf-flood` |
+| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,693 cycles; 721.4 after the first four completions) | `make perf-sign` |
+| Shares for weights 1:2:4:8 over 3 million cycles, mixed job sizes | within 5% | 0.0693, 0.1374, 0.2684, 0.5250 (+3.93%, +3.04%, +0.63%, -1.57% of the weighted share) | `make perf-fair` |
+| Light-load job start after the first core frees | at most 200 cycles | every one of 67 light-load jobs within the bound, the latest 8 cycles after the first core freed | `make perf-fair` |
+| Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
 | The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal to the cost table | `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function | `make test-core-ecc-full` |
@@ -233,8 +238,10 @@ cycles (`make test-divstep`).
 - The scrub zeroes every core RAM word, 1,025 cycles at the default build, whatever the job size.
 - The performance runs use the simulator, because Verilator's build of the default configuration
   takes longer than the runs. `make test-top-verilator` builds the two-core configuration only.
-- Mutants M020 (a scheduler drop flag) and M036 (a reset value in the divstep pass) survive their
-  unit tests and are waived with their reasons in `mutants/waivers.tsv`.
+- Mutant M020 (a scheduler drop flag) survives its unit test and is waived in
+  `mutants/waivers.tsv` on an argument from the reset protocol that no tool has checked. M036 (the
+  clear value of a sign register in the divstep pass) survives its test too and is proved equal
+  to the design by `make mutant-proof-M036`, under the pass's own input rules.
 
 ## Repository
 
