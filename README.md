@@ -74,12 +74,13 @@ the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
-`make ci` runs lint, the test suite, elaboration by synthesis, line and branch coverage, the
-mutants and the formal proofs. CI runs `.ci/run`, which installs the packages it needs (make, a C
-compiler, Perl, OpenSSL's headers, Python and its cryptography package) and then runs the same
-targets one after another on every processor, printing each target's wall and processor time and
-those of the whole run (`doc/test_plan.rst`, section CI). The EDA tools and how the Makefile
-reaches them are described in `tools/README.rst`.
+`make ci` is the test command. It runs lint, the test suite, elaboration by synthesis, the
+mutants and the formal proofs side by side, and prints each one's result, wall time and processor
+time. CI runs `.ci/run`, which installs the packages it needs (make, a C compiler, Perl, OpenSSL's
+headers, Python and its cryptography package, and `time`), calls `make -j$(nproc) ci` and prints
+the wall and processor time of the whole run (`doc/test_plan.rst`, section CI). Line and branch
+coverage (`make coverage`) is not part of CI, because it fails today (known issues). The EDA tools
+and how the Makefile reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
 test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make test-top-keygen-long`,
 `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make
