@@ -194,14 +194,6 @@ module srg_keystore
         !grant_at(slot, KEY_CLAIM_USE) && !grant_at(slot, KEY_CLAIM_WRITE);
   endfunction
 
-  // valid or being written, as record_valid and writing give it
-  function automatic logic seen_at(slot_id_t slot);
-    return ((valid_q[slot] || (install_q && install_sets_valid_q && install_slot_q == slot))
-        && !(grant_q && grant_slot_q == slot
-        && grant_claim_q inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO}))
-        || hold_q[slot] || grant_at(slot, KEY_CLAIM_WRITE) || context_at(slot);
-  endfunction
-
   // ZEROIZATION ENGINE STATE
   zero_state_e                   state_q;
   logic                          from_owner_q;  // the request came from an owner change
@@ -220,6 +212,16 @@ module srg_keystore
   logic                          engine_issue;
   logic                          engine_last;
   logic        [  NUM_SLOTS-1:0] engine_here;  // the engine has taken the record
+
+  // valid, written, zeroized or still read, as record_live gives it
+  function automatic logic live_at(slot_id_t slot);
+    return ((valid_q[slot] || (install_q && install_sets_valid_q && install_slot_q == slot))
+        && !(grant_q && grant_slot_q == slot
+        && grant_claim_q inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO}))
+        || hold_q[slot] || grant_at(slot, KEY_CLAIM_WRITE) || context_at(slot) ||
+        zero_pending_q[slot] || grant_at(slot, KEY_CLAIM_ZERO) || use_q[slot] != '0 ||
+        grant_at(slot, KEY_CLAIM_USE) || (state_q != ZERO_IDLE && has_record_q && record_q == slot);
+  endfunction
 
   assign record_free = !has_record_q || free_at(record_q);
   assign engine_active = (state_q == ZERO_WRITE) || (state_q == ZERO_READ);
@@ -356,10 +358,12 @@ module srg_keystore
   assign alarm_o = alarm_q;
 
   // COVERING RECORD
-  // An owner change names any slot. The record that holds it starts at the nearest valid or
-  // writing header at or below the slot. The search takes two cycles (target, then header), after
-  // which the waiting owner change marks the record, clears its valid bit and keeps the header
-  // until the engine takes it. The request stays unchanged until it is taken.
+  // An owner change names any slot. The record that holds it starts at the nearest live header at
+  // or below the slot, live meaning valid, written, zeroized or still read by counted users. A
+  // record whose valid bit is already clear must still be found, because its users read the slot.
+  // The search takes two cycles (target, then header), after which the waiting owner change marks
+  // the record, clears its valid bit and keeps the header until the engine takes it. The request
+  // stays unchanged until it is taken.
   slot_id_t                 cover_target_q;
   logic                     cover_found;
   slot_id_t                 cover_header;
@@ -383,14 +387,19 @@ module srg_keystore
 
   logic     [2*COVER_LEAVES-1:1] cover_any;
   slot_id_t [2*COVER_LEAVES-1:1] cover_index;
+  logic     [     NUM_SLOTS-1:0] record_live;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_record_live
+    assign record_live[s] = record_valid[s] || writing[s] || zero_claimed[s] || engine_here[s]
+        || !quiet[s];
+  end
 
   always_comb begin
     for (int s = 0; s < COVER_LEAVES; s++) begin
       cover_any[COVER_LEAVES+s]   = 1'b0;
       cover_index[COVER_LEAVES+s] = slot_id_t'(s);
       if (s < NUM_SLOTS) begin
-        cover_any[COVER_LEAVES+s] = (record_valid[s] || writing[s]) &&
-            slot_id_t'(s) <= cover_target_q;
+        cover_any[COVER_LEAVES+s] = record_live[s] && slot_id_t'(s) <= cover_target_q;
       end
     end
     for (int n = COVER_LEAVES - 1; n >= 1; n--) begin
@@ -419,7 +428,7 @@ module srg_keystore
       cover_header_q
   )) > {1'b0, cover_slot_q});
   assign owner_mark = owner_zero_req_i.valid && owner_age_q == 2'd2 && !owner_marked_q;
-  assign mark_holds = cover_holds && seen_at(cover_header_q);
+  assign mark_holds = cover_holds && live_at(cover_header_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,14 +460,16 @@ module srg_keystore
 
   // ZEROIZATION ENGINE
   // Waiting requests sit beside the engine, and it takes one only once its record is free, the
-  // owner change first. A job request that is not taken may be withdrawn for another.
+  // owner change first. A job request that is not taken may be withdrawn for another. An owner
+  // change waits for a KEY_ZEROIZE that has claimed its record, because once the slot has moved
+  // that zeroization would be refused at the slot and leave the rest of the record unwritten.
   logic engine_in_flight;  // an engine access still before its response
   logic owner_free;
   logic job_free;
   logic accept_job;
   logic range_bad;
 
-  assign owner_free = !owner_has_q || free_at(owner_record_q);
+  assign owner_free = !owner_has_q || (free_at(owner_record_q) && !zero_pending_q[owner_record_q]);
   assign job_free = free_at(job_zero_req_i.first);
   assign owner_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && owner_marked_q && owner_free;
   assign job_zero_ready_o = rst_ni && (state_q == ZERO_IDLE) && !(owner_marked_q && owner_free)
