@@ -513,6 +513,40 @@ module keystore_formal
                 && dut.has_record_q)
               || (users_q[dut.record_q[1:0]] == '0 && !writing_model[dut.record_q[1:0]]));
 
+      // an owner change goes after a KEY_ZEROIZE that has claimed its record
+      owner_after_job_zero :
+      assert (!(dut.accept_owner && dut.owner_has_q && pending_q[dut.owner_record_q[1:0]]));
+    end
+  end
+
+  function automatic logic covers(int header, slot_id_t slot);
+    return record_here[header] && 32'(slot) >= header && 32'(slot) < record_end[header];
+  endfunction
+
+  // the engine never reaches a slot of a record that counted users still read
+  for (genvar s = 0; s < NumSlots; s++) begin : g_spared
+    always_comb begin
+      if (rst_ni) begin
+        engine_spares_users :
+        assert (!((dut.state_q == EngineWrite || dut.state_q == EngineRead)
+                  && users_q[s] != '0 && covers(s, dut.engine_slot)));
+
+        // no record but the one an owner change found holds its slot
+        owner_slot_alone :
+        assert (!(dut.owner_marked_q && covers(s, owner_zero_req_i.first)
+                  && !(dut.owner_has_q && dut.owner_record_q == slot_id_t'(s))));
+        engine_slot_alone :
+        assert (!(dut.state_q != 3'd0 && dut.from_owner_q && covers(s, dut.zero_first_q)
+                  && !(dut.has_record_q && dut.record_q == slot_id_t'(s))));
+      end
+    end
+  end
+
+  // helper invariants of the owner change and the engine
+  always_comb begin
+    if (rst_ni) begin
+      job_on_record : assert (dut.state_q == 3'd0 || dut.from_owner_q || dut.has_record_q);
+      owner_mark_waits : assert (!dut.owner_marked_q || (owner_zero_wait_q && dut.owner_age_q == 2));
     end
   end
 

@@ -935,6 +935,27 @@ module srg_keystore
       $stable(
       owner_zero_req_i
   ));
+  a_owner_after_job_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept_owner && owner_has_q |-> !zero_pending_q[owner_record_q]);
+
+  // no counted user reads a record that holds a slot the engine writes
+  function automatic logic users_over(slot_id_t slot);
+    logic found;
+    found = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      found |= !quiet[s] && slot >= slot_id_t'(s)
+          && {1'b0, slot} < SLOT_COUNT_W'(s) + SLOT_COUNT_W'(length_q[s]);
+    end
+    return found;
+  endfunction
+
+  a_engine_spares_users :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    engine_issue && state_q == ZERO_WRITE |-> !users_over(
+      engine_slot
+  ));
+
   a_shared_on_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     shared_gnt_o |-> phase_i == FRAME_SHARED_PHASE);
