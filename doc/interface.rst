@@ -568,7 +568,10 @@ cycle, together with the test of the record:
 - ``KEY_ZEROIZE`` is granted on a valid record that no writer holds and no zeroization names. From
   that cycle the record is being zeroized and its valid bit is clear. An owner change marks the
   record two cycles after the key store takes the request, once it has found the record's
-  header. A user granted in those two cycles is counted and waited for like any other.
+  header. A user granted in those two cycles is counted and waited for like any other. The
+  record found is the one that holds the slot while it is valid, being written, being zeroized
+  or still read by counted users, so an owner change also waits for the users of a record whose
+  valid bit a ``KEY_ZEROIZE`` or a writer turned down after its claim has already cleared.
 
 A job that is turned down after its claim (a key of another type or size, a slot of the range not
 owned, a window) gives the claim back as it completes. The claims of a partition's jobs end when
@@ -731,7 +734,9 @@ A zeroization that waits for its record's users holds nothing that another reque
 validated ``KEY_ZEROIZE`` and the pending owner change wait beside each other, and the validator
 goes on with other descriptors meanwhile. The one zeroization engine takes a waiting request only
 once its record is free, and serves the free ones in round-robin order of their partitions, with
-the owner change first. A request that is free therefore waits at most for the record the engine
+the owner change first. The exception is a ``KEY_ZEROIZE`` that has claimed the record holding the
+owner change's slot. It is taken before the owner change, so the record is cleared whole before
+the slot moves. A request that is free therefore waits at most for the record the engine
 is on when it becomes free, and the order in which zeroizations of different records complete is
 free. A partition can have as many ``KEY_ZEROIZE`` jobs waiting as its quota allows.
 
