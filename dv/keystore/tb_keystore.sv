@@ -668,6 +668,25 @@ module tb_keystore;
     part_clear[part] <= 1'b0;
     valid_model[first] = 1'b0;
     check("reset import leaves no record", 64'(key_valid[first] || key_writing[first]), 0);
+
+    // a zeroization claim outlives the reset, and the engine takes it once its user is cleared
+    fill_record(SHARED, part, first, 1, KEY_KIND_X25519);
+    claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "user before the reset");
+    claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_OK, "zeroization claim before the reset");
+    @(negedge clk);
+    part_clear[part] <= 1'b1;
+    @(negedge clk);
+    part_clear[part] <= 1'b0;
+    use_model[first] = 0;
+    check("zeroization claim kept through the reset", 64'(dut.zero_claimed[first]), 1);
+    claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_KEY_SLOT, "zeroization claim after the reset");
+    begin
+      key_zero_rsp_t response;
+      int unsigned cycles;
+      zeroize(1'b0, part, first, 1, response, cycles);
+      check("zeroization claimed before the reset ok", 64'(response.ok), 1);
+    end
+    zero_model(first, 1);
   endtask
 
   // A zeroization claim makes the record unusable at once, and the engine takes it over.

@@ -2113,7 +2113,8 @@ module tb_qmgr
       foreach (others[k]) if (!jobs[others[k]].done) fail("job held behind a waiting zeroization");
       foreach (waiting[k]) if (jobs[waiting[k]].done) fail("zeroization of a record in use ended");
 
-      // a partition reset drops the waiting zeroizations, and the partition works again after it
+      // the waiting zeroizations outlive a partition reset and run with no completion, and the
+      // partition works again after it
       part_reset[PA] <= 1'b1;
       reset_part = PA;
       reset_cycle = cycle;

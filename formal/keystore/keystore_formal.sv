@@ -354,7 +354,8 @@ module keystore_formal
   // CLAIMS
   // Shadow of every record's claims, kept from the harness' own inputs. The validator, the
   // completion writer and the contexts give back only what they hold, a context claims only a
-  // record that its job holds, and a partition's claims are cleared only after its reset.
+  // record that its job holds, and a partition's claims are cleared only after its reset, all but
+  // a KEY_ZEROIZE claim, which the engine still takes.
   logic [NumSlots-1:0][KEY_USE_W-1:0] users_q;
   logic [NumSlots-1:0]                hold_q;
   logic [NumSlots-1:0]                pending_q;
@@ -412,13 +413,13 @@ module keystore_formal
         if (here && lookup_i.claim == KEY_CLAIM_WRITE) hold_q[s] <= 1'b1;
         else if (gives(check_release_i, s, KEY_CLAIM_WRITE)
                  || gives(done_release_i, s, KEY_CLAIM_WRITE)) hold_q[s] <= 1'b0;
-        if (here && lookup_i.claim == KEY_CLAIM_ZERO) pending_q[s] <= 1'b1;
+        if (here && lookup_i.claim == KEY_CLAIM_ZERO && !part_clear_i[lookup_i.part[0]])
+          pending_q[s] <= 1'b1;
         else if (gives(check_release_i, s, KEY_CLAIM_ZERO)
                  || (dut.zero_taken && dut.zero_first_q == slot_id_t'(s))) pending_q[s] <= 1'b0;
         if (clears(s)) begin
           users_q[s] <= '0;
           hold_q[s] <= 1'b0;
-          pending_q[s] <= 1'b0;
         end
       end
       for (int p = 0; p < 2; p++) begin

@@ -123,12 +123,15 @@ module srg_qmgr
   job_vec_t                                 in_ready;
   job_vec_t                                 in_end;
   logic       [NumParts-1:0][   CountW-1:0] inflight;
+  logic       [NumParts-1:0][   CountW-1:0] occupied;  // jobs, and entries kept past a reset
+  job_vec_t                                 zero_held;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
       inflight[p] = '0;
+      occupied[p] = '0;
       for (int j = 0; j < JOB_SLOTS; j++) begin
-        in_free[p][j] = (state_q[p][j] == JOB_FREE);
+        in_free[p][j] = (state_q[p][j] == JOB_FREE) && !zero_held[p][j];
         in_fetch[p][j] = (state_q[p][j] == JOB_FETCH);
         in_desc[p][j] = (state_q[p][j] == JOB_DESC);
         in_check[p][j] = (state_q[p][j] == JOB_CHECK);
@@ -136,7 +139,8 @@ module srg_qmgr
         in_read[p][j] = (state_q[p][j] == JOB_READ);
         in_ready[p][j] = (state_q[p][j] == JOB_READY);
         in_end[p][j] = (state_q[p][j] == JOB_END);
-        inflight[p] = inflight[p] + CountW'(!in_free[p][j]);
+        inflight[p] = inflight[p] + CountW'(state_q[p][j] != JOB_FREE);
+        occupied[p] = occupied[p] + CountW'(!in_free[p][j]);
       end
     end
   end
@@ -221,7 +225,7 @@ module srg_qmgr
       .paused_i          (paused),
       .sq_head_i         (sq_head),
       .cq_tail_i         (cq_tail),
-      .inflight_i        (inflight),
+      .inflight_i        (occupied),
       .desc_busy_i       (desc_busy),
       .free_i            (in_free),
       .take_o            (fetch_take),
@@ -422,7 +426,8 @@ module srg_qmgr
       .key_zero_rsp_i  (key_zero_rsp_i),
       .done_o          (zero_done),
       .done_status_o   (zero_status),
-      .busy_o          (zero_busy)
+      .busy_o          (zero_busy),
+      .held_o          (zero_held)
   );
 
   // WRITER

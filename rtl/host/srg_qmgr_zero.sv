@@ -22,9 +22,10 @@ module srg_qmgr_zero
     input  key_zero_rsp_t key_zero_rsp_i,
 
     // the job whose zeroization has ended, and its status
-    output job_ref_t                          done_o,
-    output status_e                           done_status_o,
-    output logic     [CFG.num_partitions-1:0] busy_o
+    output job_ref_t done_o,
+    output status_e done_status_o,
+    output logic [CFG.num_partitions-1:0] busy_o,
+    output logic [CFG.num_partitions-1:0][JOB_SLOTS-1:0] held_o  // entry kept past a reset
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
@@ -34,6 +35,7 @@ module srg_qmgr_zero
 
   // WAITING JOBS
   logic     [NumParts-1:0][JOB_SLOTS-1:0] wait_q;
+  logic     [NumParts-1:0][JOB_SLOTS-1:0] orphan_q;  // its job was dropped by a partition reset
   slot_id_t [NumParts-1:0][JOB_SLOTS-1:0] slot_q;
   length_t  [NumParts-1:0][JOB_SLOTS-1:0] length_q;
 
@@ -49,6 +51,7 @@ module srg_qmgr_zero
   logic                                   run_q;
   part_id_t                               run_part_q;
   job_idx_t                               run_job_q;
+  logic                                   run_orphan_q;
   part_id_t                               part_next_q;  // first partition of the next search
   job_idx_t [NumParts-1:0]                job_next_q;  // first job of the partition's next search
 
@@ -106,6 +109,7 @@ module srg_qmgr_zero
       run_q <= 1'b0;
       run_part_q <= '0;
       run_job_q <= '0;
+      run_orphan_q <= 1'b0;
       part_next_q <= '0;
       job_next_q <= '0;
     end else begin
@@ -114,6 +118,7 @@ module srg_qmgr_zero
         run_q <= 1'b1;
         run_part_q <= offer_part_q;
         run_job_q <= offer_job_q;
+        run_orphan_q <= orphan_q[offer_part_q][offer_job_q];
       end else if (!run_q) begin
         offer_q <= pick_found;
         offer_part_q <= pick_part;
@@ -132,20 +137,24 @@ module srg_qmgr_zero
   end
 
   // TABLE
-  // A partition reset drops its waiting jobs. A request the engine has taken runs to its end,
-  // and the partition stays busy until then.
+  // A partition reset keeps its waiting requests, because their claims have already cleared the
+  // records' valid bits and no later KEY_ZEROIZE could name the records. They run after the
+  // reset with no completion, and their job entries stay taken until then. A request the engine
+  // has taken runs to its end, and the partition stays busy until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q <= '0;
+      wait_q   <= '0;
+      orphan_q <= '0;
     end else begin
       if (taken) begin
-        wait_q[offer_part_q][offer_job_q] <= 1'b0;
+        wait_q[offer_part_q][offer_job_q]   <= 1'b0;
+        orphan_q[offer_part_q][offer_job_q] <= 1'b0;
       end
       if (push_valid_i) begin
         wait_q[push_part_i][push_job_i] <= 1'b1;
       end
       for (int p = 0; p < NumParts; p++) begin
-        if (part_reset_i[p]) wait_q[p] <= '0;
+        if (part_reset_i[p]) orphan_q[p] <= wait_q[p];
       end
     end
   end
@@ -158,7 +167,7 @@ module srg_qmgr_zero
   end
 
   // RESULT
-  assign done_o = '{valid: run_ends, part: run_part_q, job: run_job_q};
+  assign done_o = '{valid: run_ends && !run_orphan_q, part: run_part_q, job: run_job_q};
 
   always_comb begin
     if (key_zero_rsp_i.refused) done_status_o = ST_KEY_SLOT;
@@ -168,8 +177,13 @@ module srg_qmgr_zero
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      busy_o[p] = wait_q[p] != '0 || (run_q && run_part_q == part_id_t'(p))
-          || (offer_q && offer_part_q == part_id_t'(p));
+      busy_o[p] = (wait_q[p] & ~orphan_q[p]) != '0
+          || (run_q && !run_orphan_q && run_part_q == part_id_t'(p))
+          || (offer_q && !orphan_q[offer_part_q][offer_job_q] && offer_part_q == part_id_t'(p));
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        held_o[p][j] = (wait_q[p][j] && orphan_q[p][j])
+            || (run_q && run_orphan_q && run_part_q == part_id_t'(p) && run_job_q == job_idx_t'(j));
+      end
     end
   end
 

@@ -786,11 +786,11 @@ module srg_keystore
         hold_q[s] <= record_held[s] && !write_ends;
         zero_pending_q[s] <= zero_claimed[s] && !zero_ends;
 
-        // A reset partition has no jobs left, so the claims of its records are void.
+        // A reset partition has no jobs left, so the claims of its records are void. A
+        // KEY_ZEROIZE claim is kept, because the queue manager still offers its request.
         if (cleared) begin
-          use_q[s] <= '0;
+          use_q[s]  <= '0;
           hold_q[s] <= '0;
-          zero_pending_q[s] <= 1'b0;
         end
       end
 
