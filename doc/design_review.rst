@@ -356,10 +356,12 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        its claim (an import at 490 whose range ends in a slot it does not own), while a signature
        still runs on the old key, is missed the same way, and that route is older than this change.
      - serious
-     - The search and the mark take every live record (valid, written, zeroized or still read by
-       counted users), so the owner change waits for the users of the record that holds its slot.
+     - The search and the mark take every live record (valid, written, zeroized, taken by the
+       engine or still read by counted users), so the owner change waits for the users of the
+       record that holds its slot.
      - ``test-keystore`` (``test_owner_in_zeroized_record``,
-       ``test_owner_after_refused_writer``), failing
+       ``test_owner_after_refused_writer``, and ``a_engine_spares_users`` on every case);
+       ``formal-keystore`` (``engine_spares_users``, by induction)
    * - R3-2
      - The owner change is served first, so a ``KEY_ZEROIZE`` whose record holds the moved slot
        runs after the new owner has taken effect. In the case of R3-1, once the signature has
@@ -368,9 +370,10 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        valid, so no later ``KEY_ZEROIZE`` can name it.
      - serious
      - A waiting ``KEY_ZEROIZE`` of the record that holds the owner change's slot is taken before
-       the owner change, so the record is cleared whole before the slot moves.
+       the owner change, so the record is cleared whole before the slot moves. The key store
+       holds the owner change back while the record's zeroization mark is set.
      - ``test-keystore`` (``test_owner_in_zeroized_record``, slots 4 and 5 of the record read
-       back), failing
+       back); ``formal-keystore`` (``owner_after_job_zero``, by induction)
    * - R3-3
      - A partition reset drops the partition's waiting ``KEY_ZEROIZE`` jobs, and the reset ends
        their claims. The claim has already cleared the record's valid bit, so after the reset the
@@ -380,8 +383,10 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - minor
      - A validated ``KEY_ZEROIZE`` keeps its request and its record's mark through the reset
        without holding the reset back. The reset ends the record's users, and the engine then runs
-       the request with no completion. The partition reset section states it.
-     - ``test-qmgr`` (reset beside a waiting zeroization), failing
+       the request with no completion. Its job entry is not given to a new descriptor until the
+       request has run. The partition reset section states it.
+     - ``test-qmgr`` (reset beside a waiting zeroization); ``test-keystore``
+       (``test_partition_clear``, a zeroization claim kept through the reset)
    * - R3-4
      - The specification says a free zeroization waits at most for the record the engine is on.
        Partitions 1 and 2 each hold a ``KEY_ZEROIZE`` of an RSA-4096 record whose last user ends

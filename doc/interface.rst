@@ -575,7 +575,8 @@ cycle, together with the test of the record:
 
 A job that is turned down after its claim (a key of another type or size, a slot of the range not
 owned, a window) gives the claim back as it completes. The claims of a partition's jobs end when
-its reset completes, because none of its jobs is left.
+its reset completes, because none of its jobs is left. The mark of a validated ``KEY_ZEROIZE`` is
+the exception, because its request still runs (`Partition reset`_).
 
 A writer waits for the count to reach zero before its first write. An import or a generation
 waits in the queue manager before its operands are staged, so it holds no core, no staging space
@@ -1078,6 +1079,10 @@ Requests that meet
      - the burst completes on the bus; read data is discarded; a write beat already presented
        keeps its strobes, as AXI requires, and the remaining beats go out with ``WSTRB`` zero; no
        completion record is written for the partition's jobs
+   * - partition reset while a validated ``KEY_ZEROIZE`` of the partition waits for the record's
+       users
+     - the reset ends the users and completes without waiting for the zeroization; the record
+       stays marked, and the engine zeroizes it afterwards with no completion
    * - partition reset while its CRT halves run on two cores
      - both halves stop at their next product boundary, both cores scrub, the hand-over entry is
        freed, and no completion is written
@@ -1115,6 +1120,10 @@ Management writes 1 to the partition's bit of ``PART_RESET``. From that cycle:
   beats of write bursts go out with ``WSTRB`` zero; an output slot stays allocated until every
   burst that reads it has its write response;
 - no completion record is written for any of its jobs;
+- a validated ``KEY_ZEROIZE`` that waits for the engine keeps its request and its record's mark,
+  and does not hold the reset back. The engine runs it once the record is free, as it does any
+  waiting request, and no completion is written for it. Until then it takes one of the
+  partition's job entries, so the partition has one job fewer in flight than its quota allows;
 - its page answers every access with SLVERR.
 
 When all of this has drained, the page returns to its reset values (rings disabled, indices zero,

@@ -324,8 +324,11 @@ there the checker counts a sub-job of a handed request as a cover point
        claims and releases, a user is granted only on a valid record that no writer holds, a writer
        only on a record that no writer holds and no zeroization names, the engine writes and reads
        a record only while it has no user and no writer, a context's quiet input follows the
-       count of its own record, and no two records that are valid, written, zeroized or read by
-       counted users overlap (``records_apart``)
+       count of its own record, no two records that are valid, written, zeroized or read by
+       counted users overlap (``records_apart``), the engine never reaches a slot of a record that
+       counted users read (``engine_spares_users``), and an owner change is taken only once no
+       ``KEY_ZEROIZE`` has claimed its record (``owner_after_job_zero``). A zeroization mark
+       outlives a partition reset.
 
 The run times below were measured on a shared machine under heavy load (a load average of 12
 to 35 on eight processors), by ``make -j2 formal-sched`` and ``make -j2 formal-qmgr`` for the

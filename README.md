@@ -198,13 +198,6 @@ cycles (`make test-divstep`).
 - The queue manager offers one waiting `KEY_ZEROIZE` to the key store per cycle and moves on when
   it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
   zeroization before the engine takes it.
-- `make test-keystore` and `make test-qmgr` fail on review cases R3-1 to R3-3
-  (`doc/design_review.rst`), with `test_owner_in_zeroized_record` and
-  `test_owner_after_refused_writer` in the key store's testbench and the reset beside a waiting
-  zeroization in the queue manager's. An owner change does not wait for the users of a record
-  whose valid bit is already clear, a `KEY_ZEROIZE` that runs after an owner change of one of its
-  slots stops at that slot and leaves the rest of the record unzeroized, and a partition reset
-  drops waiting zeroizations and leaves their records neither valid nor zeroized.
 - The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
   flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` in `make
   test-top`). No fault in the coordinate data is simulated, and the transaction-level model
