@@ -213,7 +213,7 @@ module srg_keystore
   logic                          engine_last;
   logic        [  NUM_SLOTS-1:0] engine_here;  // the engine has taken the record
 
-  // valid, written, zeroized or still read, as record_live gives it
+  // live, as record_live gives it
   function automatic logic live_at(slot_id_t slot);
     return ((valid_q[slot] || (install_q && install_sets_valid_q && install_slot_q == slot))
         && !(grant_q && grant_slot_q == slot
@@ -359,8 +359,9 @@ module srg_keystore
 
   // COVERING RECORD
   // An owner change names any slot. The record that holds it starts at the nearest live header at
-  // or below the slot, live meaning valid, written, zeroized or still read by counted users. A
-  // record whose valid bit is already clear must still be found, because its users read the slot.
+  // or below the slot, live meaning valid, written, zeroized, taken by the engine or still read by
+  // counted users. A record whose valid bit is already clear must still be found, because its
+  // users read the slot.
   // The search takes two cycles (target, then header), after which the waiting owner change marks
   // the record, clears its valid bit and keeps the header until the engine takes it. The request
   // stays unchanged until it is taken.
