@@ -139,10 +139,12 @@ cycles (`make test-divstep`).
   on paths from its configuration ports (`make synth-sched`), which come straight from
   registers of the register file in the full build. The key store's inputs from the result
   writer arrive later in the cycle than its unit constraints assume, so they are timed only in
-  the full build. Its latest unit path (`make synth-keystore`) runs from the queue manager's
-  zeroization offer through the slot multiplexer to the ready signal, a register-to-register
-  path through both units that the full build has not timed since. The top-level constraints time paths from `rst_ni` with a 3 ns input delay,
-  where the unit constraints leave reset out.
+  the full build. The key store alone meets 96 MHz with 0.01 ns to spare (`make
+  synth-keystore`), on the path from the validator's lookup through the overlap comparators to
+  the lookup response. Its paths to the zeroization ready signals have 0.06 ns. These are
+  register-to-register paths through both units that the full build has not timed since. The
+  top-level constraints time paths from `rst_ni` with a 3 ns input delay, where the unit
+  constraints leave reset out.
 - The layout build (`make pnr`) was last laid out on the design before the key generator's fixes,
   the split scheduler and the key-record claims. It routed every net with no router DRC, but
   missed setup at the slow corner by 0.271 ns on a path from `apb_paddr_i` through the key-owner
