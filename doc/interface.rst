@@ -1047,6 +1047,9 @@ Requests that meet
    * - owner change of a slot while a job uses its record
      - the record is unusable for new jobs at once; the running jobs finish with the old key;
        zeroization starts after they complete
+   * - owner change of a slot of a record that a validated ``KEY_ZEROIZE`` has claimed
+     - the ``KEY_ZEROIZE`` runs first and clears the whole record with the old owner; the owner
+       change then zeroizes its slot, and the new owner takes effect when it ends
    * - a signature (or any user) validated before an import, a generation or a ``KEY_ZEROIZE`` of
        its record, and still queued or running
      - the signature completes normally with the old key; the import, the generation's clear or
