@@ -497,14 +497,18 @@ We note these limits:
   The word model with traffic on every port is proved to depth 24 only.
 - The ``claim`` task assumes what the queue manager and the key generator guarantee: a claim is
   given back only by the unit that holds it and only once, a context claims only a record that
-  its validated request holds, a partition's claims are cleared only after its reset, a
-  zeroization is offered only for a record that a ``KEY_ZEROIZE`` has claimed, and a record is
+  its validated request holds, a partition's claims other than a ``KEY_ZEROIZE`` are cleared
+  only after its reset, a zeroization is offered only for a record that a ``KEY_ZEROIZE`` has claimed, and a record is
   installed only by its writer, once its users have ended, at no more than its present length.
   The import's wait before staging is outside the key store and is not part of the proof. Its
   zeroization requests are one slot long, as in the ``zero`` task.
 - The same non-overlap property runs as concurrent SVA in the key store's testbench
   (``records_apart`` in ``dv/keystore/keystore_props.sv``) over all 512 slots. With the overlap
   test taken out of a copy of the key store, it fails in ``test_overlap``.
+- ``engine_spares_users`` and ``owner_after_job_zero`` run as concurrent SVA in the key store
+  itself (``a_engine_spares_users`` and ``a_owner_after_job_zero``). On the key store before the
+  owner change searched every live record, ``a_engine_spares_users`` fails in
+  ``test_owner_in_zeroized_record``.
 
 Coverage
 --------
