@@ -366,19 +366,19 @@ processor time of a task is given in parentheses where it was read from its log.
      - 136 s (134 s)
    * - ``keystore`` own
      - passed, induction at depth 6
-     - 33 s
+     - 10 s
    * - ``keystore`` data
      - passed, depth 24
-     - 178 s
+     - 161 s
    * - ``keystore`` cover
      - both covers reached (step 5)
-     - 15 s
+     - 14 s
    * - ``keystore`` claim
      - passed, induction at depth 4
-     - 8 s
+     - 13 s
    * - ``keystore`` zero
      - passed, depth 40
-     - 1,087 s
+     - 574 s
 
 Two faults planted in copies of the scheduler show that its proof has teeth. A round-robin pick
 that ignores the credit check fails ``deficit_bounded`` at step 12 of a bounded run, and a second
