@@ -568,11 +568,15 @@ cycle, together with the test of the record:
 - ``KEY_ZEROIZE`` is granted on a valid record that no writer holds and no zeroization names. From
   that cycle the record is being zeroized and its valid bit is clear. An owner change marks the
   record two cycles after the key store takes the request, once it has found the record's
-  header. A user granted in those two cycles is counted and waited for like any other.
+  header. A user granted in those two cycles is counted and waited for like any other. The
+  record found is the one that holds the slot while it is valid, being written, being zeroized
+  or still read by counted users, so an owner change also waits for the users of a record whose
+  valid bit a ``KEY_ZEROIZE`` or a writer turned down after its claim has already cleared.
 
 A job that is turned down after its claim (a key of another type or size, a slot of the range not
 owned, a window) gives the claim back as it completes. The claims of a partition's jobs end when
-its reset completes, because none of its jobs is left.
+its reset completes, because none of its jobs is left. The mark of a validated ``KEY_ZEROIZE`` is
+the exception, because its request still runs (`Partition reset`_).
 
 A writer waits for the count to reach zero before its first write. An import or a generation
 waits in the queue manager before its operands are staged, so it holds no core, no staging space
@@ -733,8 +737,10 @@ A zeroization that waits for its record's users holds nothing that another reque
 validated ``KEY_ZEROIZE`` and the pending owner change wait beside each other, and the validator
 goes on with other descriptors meanwhile. The one zeroization engine takes a waiting request only
 once its record is free, and serves the free ones in round-robin order of their partitions, with
-the owner change first. The engine zeroizes one record at a time, in 80 cycles a slot plus about
-ten. A request whose record is free waits at most for the free requests served ahead of it in the
+the owner change first. The exception is a ``KEY_ZEROIZE`` that has claimed the record holding the
+owner change's slot. It is taken before the owner change, so the record is cleared whole before
+the slot moves. The engine zeroizes one record at a time, in 80 cycles a slot plus about ten. A
+request whose record is free waits at most for the free requests served ahead of it in the
 round-robin order, and for one offer cycle for each other waiting request. Records never overlap,
 so the requests ahead of it cover at most the 512 slots of the store, and the wait is below about
 46,000 cycles (0.48 ms at 96 MHz). The order in which zeroizations of different records complete
@@ -1046,6 +1052,9 @@ Requests that meet
    * - owner change of a slot while a job uses its record
      - the record is unusable for new jobs at once; the running jobs finish with the old key;
        zeroization starts after they complete
+   * - owner change of a slot of a record that a validated ``KEY_ZEROIZE`` has claimed
+     - the ``KEY_ZEROIZE`` runs first and clears the whole record with the old owner; the owner
+       change then zeroizes its slot, and the new owner takes effect when it ends
    * - a signature (or any user) validated before an import, a generation or a ``KEY_ZEROIZE`` of
        its record, and still queued or running
      - the signature completes normally with the old key; the import, the generation's clear or
@@ -1078,6 +1087,10 @@ Requests that meet
      - the burst completes on the bus; read data is discarded; a write beat already presented
        keeps its strobes, as AXI requires, and the remaining beats go out with ``WSTRB`` zero; no
        completion record is written for the partition's jobs
+   * - partition reset while a validated ``KEY_ZEROIZE`` of the partition waits for the record's
+       users
+     - the reset ends the users and completes without waiting for the zeroization; the record
+       stays marked, and the engine zeroizes it afterwards with no completion
    * - partition reset while its CRT halves run on two cores
      - both halves stop at their next product boundary, both cores scrub, the hand-over entry is
        freed, and no completion is written
@@ -1115,6 +1128,10 @@ Management writes 1 to the partition's bit of ``PART_RESET``. From that cycle:
   beats of write bursts go out with ``WSTRB`` zero; an output slot stays allocated until every
   burst that reads it has its write response;
 - no completion record is written for any of its jobs;
+- a validated ``KEY_ZEROIZE`` that waits for the engine keeps its request and its record's mark,
+  and does not hold the reset back. The engine runs it once the record is free, as it does any
+  waiting request, and no completion is written for it. Until then it takes one of the
+  partition's job entries, so the partition has one job fewer in flight than its quota allows;
 - its page answers every access with SLVERR.
 
 When all of this has drained, the page returns to its reset values (rings disabled, indices zero,

@@ -325,8 +325,11 @@ there the checker counts a sub-job of a handed request as a cover point
        claims and releases, a user is granted only on a valid record that no writer holds, a writer
        only on a record that no writer holds and no zeroization names, the engine writes and reads
        a record only while it has no user and no writer, a context's quiet input follows the
-       count of its own record, and no two records that are valid, written, zeroized or read by
-       counted users overlap (``records_apart``)
+       count of its own record, no two records that are valid, written, zeroized or read by
+       counted users overlap (``records_apart``), the engine never reaches a slot of a record that
+       counted users read (``engine_spares_users``), and an owner change is taken only once no
+       ``KEY_ZEROIZE`` has claimed its record (``owner_after_job_zero``). A zeroization mark
+       outlives a partition reset.
 
 The run times below were measured on a shared machine under heavy load (a load average of 12
 to 35 on eight processors), by ``make -j2 formal-sched`` and ``make -j2 formal-qmgr`` for the
@@ -364,19 +367,19 @@ processor time of a task is given in parentheses where it was read from its log.
      - 136 s (134 s)
    * - ``keystore`` own
      - passed, induction at depth 6
-     - 33 s
+     - 10 s
    * - ``keystore`` data
      - passed, depth 24
-     - 178 s
+     - 161 s
    * - ``keystore`` cover
      - both covers reached (step 5)
-     - 15 s
+     - 14 s
    * - ``keystore`` claim
      - passed, induction at depth 4
-     - 8 s
+     - 13 s
    * - ``keystore`` zero
      - passed, depth 40
-     - 1,087 s
+     - 574 s
 
 Two faults planted in copies of the scheduler show that its proof has teeth. A round-robin pick
 that ignores the credit check fails ``deficit_bounded`` at step 12 of a bounded run, and a second
@@ -495,14 +498,18 @@ We note these limits:
   The word model with traffic on every port is proved to depth 24 only.
 - The ``claim`` task assumes what the queue manager and the key generator guarantee: a claim is
   given back only by the unit that holds it and only once, a context claims only a record that
-  its validated request holds, a partition's claims are cleared only after its reset, a
-  zeroization is offered only for a record that a ``KEY_ZEROIZE`` has claimed, and a record is
+  its validated request holds, a partition's claims other than a ``KEY_ZEROIZE`` are cleared
+  only after its reset, a zeroization is offered only for a record that a ``KEY_ZEROIZE`` has claimed, and a record is
   installed only by its writer, once its users have ended, at no more than its present length.
   The import's wait before staging is outside the key store and is not part of the proof. Its
   zeroization requests are one slot long, as in the ``zero`` task.
 - The same non-overlap property runs as concurrent SVA in the key store's testbench
   (``records_apart`` in ``dv/keystore/keystore_props.sv``) over all 512 slots. With the overlap
   test taken out of a copy of the key store, it fails in ``test_overlap``.
+- ``engine_spares_users`` and ``owner_after_job_zero`` run as concurrent SVA in the key store
+  itself (``a_engine_spares_users`` and ``a_owner_after_job_zero``). On the key store before the
+  owner change searched every live record, ``a_engine_spares_users`` fails in
+  ``test_owner_in_zeroized_record``.
 
 Coverage
 --------

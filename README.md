@@ -144,10 +144,12 @@ cycles (`make test-divstep`).
   on paths from its configuration ports (`make synth-sched`), which come straight from
   registers of the register file in the full build. The key store's inputs from the result
   writer arrive later in the cycle than its unit constraints assume, so they are timed only in
-  the full build. Its latest unit path (`make synth-keystore`) runs from the queue manager's
-  zeroization offer through the slot multiplexer to the ready signal, a register-to-register
-  path through both units that the full build has not timed since. The top-level constraints time paths from `rst_ni` with a 3 ns input delay,
-  where the unit constraints leave reset out.
+  the full build. The key store alone meets 96 MHz with 0.01 ns to spare (`make
+  synth-keystore`), on the path from the validator's lookup through the overlap comparators to
+  the lookup response. Its paths to the zeroization ready signals have 0.06 ns. These are
+  register-to-register paths through both units that the full build has not timed since. The
+  top-level constraints time paths from `rst_ni` with a 3 ns input delay, where the unit
+  constraints leave reset out.
 - The layout build (`make pnr`) was last laid out on the design before the key generator's fixes,
   the split scheduler and the key-record claims. It routed every net with no router DRC, but
   missed setup at the slow corner by 0.271 ns on a path from `apb_paddr_i` through the key-owner
@@ -217,13 +219,6 @@ cycles (`make test-divstep`).
 - The queue manager offers one waiting `KEY_ZEROIZE` to the key store per cycle and moves on when
   it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
   zeroization before the engine takes it.
-- `make test-keystore` and `make test-qmgr` fail on review cases R3-1 to R3-3
-  (`doc/design_review.rst`), with `test_owner_in_zeroized_record` and
-  `test_owner_after_refused_writer` in the key store's testbench and the reset beside a waiting
-  zeroization in the queue manager's. An owner change does not wait for the users of a record
-  whose valid bit is already clear, a `KEY_ZEROIZE` that runs after an owner change of one of its
-  slots stops at that slot and leaves the rest of the record unzeroized, and a partition reset
-  drops waiting zeroizations and leaves their records neither valid nor zeroized.
 - The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
   flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` in `make
   test-top`). No fault in the coordinate data is simulated, and the transaction-level model
