@@ -37,30 +37,46 @@ module srg_qmgr_ring
 
   typedef logic [NumParts-1:0] part_vec_t;
 
-  ring_idx_t   [NumParts-1:0] sq_head_q;
-  ring_idx_t   [NumParts-1:0] cq_tail_q;
-  part_vec_t                  paused_q;
-  status_e     [NumParts-1:0] pause_code_q;
-  part_vec_t                  divert_q;
-  ring_event_t [NumParts-1:0] event_q;
-  part_vec_t                  idle_q;
+  ring_idx_t   [NumParts-1:0]                sq_head_q;
+  ring_idx_t   [NumParts-1:0]                cq_tail_q;
+  part_vec_t                                 paused_q;
+  status_e     [NumParts-1:0]                pause_code_q;
+  part_vec_t                                 divert_q;
+  ring_event_t [NumParts-1:0]                event_q;
+  part_vec_t                                 idle_q;
 
   // PAUSE REQUESTS
-  part_vec_t                  new_pause;
-  status_e     [NumParts-1:0] new_pause_code;
+  // A job that failed at validation or staging has paused the ring already. Its record must not
+  // pause it again, because the host may have resumed before the record was written.
+  part_vec_t                                 new_pause;
+  status_e     [NumParts-1:0]                new_pause_code;
+  logic        [NumParts-1:0][JOB_SLOTS-1:0] stage_pause;
+  logic                                      check_pause;
+  logic        [NumParts-1:0][JOB_SLOTS-1:0] paused_job_q;  // failure has paused the ring
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        stage_pause[p][j] = staging_i[p][j] && stage_finished_i[p][j] &&
+            status_pauses(stage_status_i[p][j]);
+      end
+    end
+  end
+
+  assign check_pause = check_done_i.valid && status_pauses(check_done_i.status);
 
   always_comb begin
     new_pause = '0;
     new_pause_code = '0;
     for (int p = NumParts - 1; p >= 0; p--) begin
       for (int j = JOB_SLOTS - 1; j >= 0; j--) begin
-        if (staging_i[p][j] && stage_finished_i[p][j] && status_pauses(stage_status_i[p][j])) begin
+        if (stage_pause[p][j]) begin
           new_pause[p] = 1'b1;
           new_pause_code[p] = stage_status_i[p][j];
         end
       end
       if (retire_i.valid && retire_i.part == part_id_t'(p) && retire_i.kind != RETIRE_DROP) begin
-        if (status_pauses(retire_i.status)) begin
+        if (status_pauses(retire_i.status) && !paused_job_q[p][retire_i.job]) begin
           new_pause[p] = 1'b1;
           new_pause_code[p] = retire_i.status;
         end
@@ -70,11 +86,28 @@ module srg_qmgr_ring
           new_pause_code[p] = retire_i.failed ? retire_i.cause : ST_WRITE_ERROR;
         end
       end
-      if (check_done_i.valid && check_done_i.part == part_id_t'(p) && status_pauses(
-              check_done_i.status
-          )) begin
+      if (check_pause && check_done_i.part == part_id_t'(p)) begin
         new_pause[p] = 1'b1;
         new_pause_code[p] = check_done_i.status;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paused_job_q <= '0;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (retire_i.valid && retire_i.part == part_id_t'(p) && retire_i.job == job_idx_t'(j)) begin
+            paused_job_q[p][j] <= 1'b0;
+          end
+          if (stage_pause[p][j] || (check_pause && check_done_i.part == part_id_t'(p)
+              && check_done_i.job == job_idx_t'(j))) begin
+            paused_job_q[p][j] <= 1'b1;
+          end
+        end
+        if (part_reset_i[p]) paused_job_q[p] <= '0;
       end
     end
   end
