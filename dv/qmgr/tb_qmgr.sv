@@ -2010,9 +2010,15 @@ module tb_qmgr
       if (!ring_state[PC].paused) fail("bad descriptor did not pause the ring before its record");
       if (ring_state[PC].pause_code != ST_BAD_OPCODE) fail("pause code before the record");
       if (fetches != 1) fail($sformatf("%0d descriptor reads after a bad descriptor", fetches));
+
+      // resume before the record is written, which must not pause the ring again
+      resume_request[PC] = 1'b1;
+      wait_cycles(3);
+      if (ring_state[PC].paused) fail("resume with the record on the bus");
       hold_wready = 1'b0;
-      auto_resume[PC] = 1'b1;
       wait_all_done(20000);
+      if (ring_state[PC].paused) fail("the record of a bad descriptor paused the ring again");
+      auto_resume[PC] = 1'b1;
       $display("qmgr: pause at validation done at cycle %0d", cycle);
     end
 
