@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L12. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L13. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the
 test or run that covers it. "Not yet" means the covering test does not exist in this release.
@@ -344,6 +344,16 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        its record has no user and no writer.
      - ``test-keystore`` (``test_zero_beside``); ``test-qmgr`` (zeroizations beside a waiting
        one); ``test-top`` (``kr_zeroize_beside``)
+   * - L13
+     - A job refused at validation or staging pauses the ring at once, and its completion record
+       paused it again when written. A host that resumed in between found the ring paused with no
+       new failure. An ``ECC_KEYGEN`` refused with ``KEY_SLOT`` beside a signature was resumed
+       before its record's write response, so the next signature was never fetched.
+     - minor
+     - The ring keeps a bit for each job that has paused it, and that job's record does not pause
+       it again. A record sent to the overflow FIFO still does.
+     - ``test-qmgr`` (resume with the record of a bad descriptor held on the bus); ``test-top``
+       (``kr_overlap_ecc_user_first``)
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``
