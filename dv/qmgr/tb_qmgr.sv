@@ -1169,13 +1169,12 @@ module tb_qmgr
     end
   end
 
+  // The slots are counted through rather than walked with foreach, because Verilator orders the
+  // iterator of a foreach over an associative array as a loop in combinational logic.
   always_comb begin
-    key_quiet = '1;
-    foreach (key_uses[slot]) begin
-      if (key_uses[slot] != 0) key_quiet[slot] = 1'b0;
-    end
-    foreach (writer_busy[slot]) begin
-      if (writer_busy[slot] != 0) key_quiet[slot] = 1'b0;
+    for (int slot = 0; slot < CFG.num_key_slots; slot++) begin
+      key_quiet[slot] = !(key_uses.exists(slot) && key_uses[slot] != 0)
+          && !(writer_busy.exists(slot) && writer_busy[slot] != 0);
     end
   end
 
