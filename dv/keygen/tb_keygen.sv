@@ -182,17 +182,24 @@ module tb_keygen;
   assign entropy_valid = rst_n && !entropy_latch && (entropy_gap == 0 || entropy_armed);
   assign entropy_word  = entropy_queue.size() != 0 ? entropy_queue[0] : '0;
 
+  bit entropy_pop = 1'b0;
+
   always @(posedge clk) begin
-    if (entropy_queue.size() == 0) begin
-      entropy_queue.push_back({$urandom, $urandom});
-    end
     if (rst_n && entropy_valid && entropy_ready) begin
-      void'(entropy_queue.pop_front());
+      entropy_pop = 1'b1;
       entropy_taken++;
       entropy_armed <= 1'b0;
     end else if (entropy_gap != 0 && cycle % longint'(entropy_gap) == 0) begin
       entropy_armed <= 1'b1;
     end
+  end
+
+  // The taken word is dropped and the queue refilled at the falling edge. Changed at the rising
+  // edge, the word raced the key generator's sampling of it.
+  always @(negedge clk) begin
+    if (entropy_pop) void'(entropy_queue.pop_front());
+    entropy_pop = 1'b0;
+    if (entropy_queue.size() == 0) entropy_queue.push_back({$urandom, $urandom});
   end
 
   // A draw never holds the executor while the FIFO is empty: it takes the words there are and
