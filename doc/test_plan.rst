@@ -638,9 +638,9 @@ Results
 The figures below come from one run of every coverage build and run of ``make coverage`` on a
 shared machine whose load average was between 10 and 27 on eight processors. The top-level runs
 came from a build of the same testbench and RTL with two compile jobs, merged with the unit data
-and checked as the target does. ``make coverage`` fails: the queue manager's testbench does not
-build under Verilator, the key generator's testbench fails both of its runs there (README, known
-issues), branches stay below 90%, and 13 of the 47 cover bins are not hit.
+and checked as the target does. In that run the queue manager's testbench did not build under
+Verilator and the key generator's testbench failed both of its runs there. Branches stay below
+90%, and 13 of the 47 cover bins are not hit, so ``make coverage`` fails.
 
 .. list-table::
    :header-rows: 1
@@ -697,9 +697,9 @@ issues), branches stay below 90%, and 13 of the 47 cover bins are not hit.
      - 90.6% (2,332/2,573)
      - 88.5% (1,518/1,716)
 
-The key generator's points come only from the top-level RSA tests, because its own runs stop at
-their first failure before Verilator writes any data. Without it the other units give 95.5% of
-lines (2,278/2,385) and 96.5% of branches (1,457/1,510). The queue manager is measured through
+The key generator's points in the table come only from the top-level RSA tests, because its own
+runs stopped at their first failure before Verilator wrote any data. Without it the other units
+give 95.5% of lines (2,278/2,385) and 96.5% of branches (1,457/1,510). The queue manager is measured through
 the top-level runs alone, so its ECC costs and validation, and seven of the ten stages of
 ``cg_reset_stage`` (a job in ``DESC``, ``CHECK``, ``STAGE``, ``READ``, ``READY``, ``ZERO`` or
 ``END`` when its partition is reset), are not reached. The covers of ``dv/qmgr/qmgr_props.sv``
@@ -707,6 +707,13 @@ the top-level runs alone, so its ECC costs and validation, and seven of the ten 
 ``full_read_burst``, ``full_write_burst``) are bound into the queue manager's own testbench only,
 so they report as missing. Every other cover point is hit, each key record state and every ECC
 end among them. All uncovered lines are listed in ``build/coverage/gaps.txt`` after a run.
+
+Both testbenches have since been fixed for Verilator and run alone, without the other builds. The
+queue manager's testbench builds (770 s of processor time), and its run fails on review case R3-3
+(``doc/design_review.rst``) as in the simulator, so it still leaves no data. The key generator's
+testbench passes both of its runs (12 and 1 tests, 4 and 3 s), and the keys they write pass the
+key check. These two runs alone give the key generator 84.7% of lines (150/177) and 97.4% of
+branches (187/192). The totals above were not measured again with them.
 
 The top-level tests were chosen from the coverage of all 23 RSA and host tests of the CI set,
 measured one by one against the unit data. ``crt`` and ``public`` take 650 and 512 s of processor

@@ -157,20 +157,18 @@ cycles (`make test-divstep`).
   registers among them) that reach outputs are still unknown. The GDS merge, KLayout DRC and LVS
   have not been run. The macro pins are off the Metal2 grid, and 64 power stripes graze a macro
   supply pin without a via (no power-grid connectivity check was run).
-- `make coverage` fails, because two unit testbenches do not run under Verilator 5.052 on the
-  merged design. The queue manager's testbench does not build ("Circular logic when ordering
-  code", then an internal error), with or without coverage, although the top level that holds the
-  queue manager builds. The key generator's testbench builds but fails both runs: every candidate
-  draw is rejected until the watchdog ends the run, also without coverage and with random or zero
-  register values, while the simulator passes it. The queue manager is therefore measured only
-  through the top-level runs, and the key generator only where the top-level RSA tests reach it.
-  Measured that way, the RTL gives 90.6% of lines and 88.5% of branches against 90%, and 13 of
-  the 47 cover bins are not hit: seven stages of a job at a partition reset and the six covers
-  bound into the queue manager's own testbench (`doc/test_plan.rst`, Coverage). Without the key
-  generator the other units give 95.5% and 96.5%. `make coverage` was not timed from start to
-  end. Its steps took about 74 minutes of processor time (the failed queue manager build 8 of
-  them), and 12 to 15 minutes of wall time on eight free processors is an estimate, not a
-  measurement. It is not part of CI.
+- `make coverage` fails. The queue manager's testbench now builds under Verilator 5.052 (13
+  minutes of processor time), but its run fails on review case R3-3, the reset beside a waiting
+  zeroization, as `make test-qmgr` does in the simulator (below). A run that fails writes no
+  coverage data, so the queue manager is still measured only through the top-level runs. The key
+  generator's testbench passes both of its Verilator runs and the key check, and its own runs
+  give 84.7% of the key generator's lines and 97.4% of its branches. The last full measurement,
+  made while both testbenches failed, gave 90.6% of lines and 88.5% of branches against 90%, and
+  13 of the 47 cover bins were not hit: seven stages of a job at a partition reset and the six
+  covers bound into the queue manager's own testbench (`doc/test_plan.rst`, Coverage). The other
+  units were not measured again. `make coverage` was not timed from start to end. Its steps took
+  about 74 minutes of processor time in that measurement, and 12 to 15 minutes of wall time on
+  eight free processors is an estimate, not a measurement. It is not part of CI.
 - Verilator does not count the case arms of a function that combinational logic calls, although
   the tests take every arm, so the core's RAM selection functions are excluded with that reason
   (`dv/coverage/exclusions.tsv`).
