@@ -109,7 +109,7 @@ Every figure below names the make target that measured it.
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function | `make test-core-ecc-full` |
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow` | `make test-divstep-long` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.10 ns slack (synthesis estimate of the layout), 1,188k cells, 126k registers, 22.2 mm² | `make synth` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | on the design before the key-record rework: meets, 0.10 ns slack (synthesis estimate of the layout), 1,188k cells, 126k registers, 22.2 mm² | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.03 ns slack (synthesis estimate) on paths from its configuration ports, 49,795 cells | `make synth-sched` |
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, 0.06 ns slack (synthesis estimate), 122k cells | `make synth-keystore` |
@@ -138,8 +138,11 @@ cycles (`make test-divstep`).
 
 ## Known issues
 
-- The default build meets 96 MHz by the synthesis estimate with only 0.10 ns to spare (`make
-  synth`), on the path from the validator's partition register to its status. The estimate
+- The default build met 96 MHz by the synthesis estimate with only 0.10 ns to spare (`make
+  synth`), on the path from the validator's partition register to its status. That run was made
+  before the key-record rework (records that never overlap, zeroizations that wait beside each
+  other), the release of a generation's staged e word and the split of the top level, and `make
+  synth` has not been run since. The estimate
   moves by about 0.1 ns from one change of the RTL to the next. The scheduler alone has 0.03 ns
   on paths from its configuration ports (`make synth-sched`), which come straight from
   registers of the register file in the full build. The key store's inputs from the result
@@ -165,26 +168,20 @@ cycles (`make test-divstep`).
   registers among them) that reach outputs are still unknown. The GDS merge, KLayout DRC and LVS
   have not been run. The macro pins are off the Metal2 grid, and 64 power stripes graze a macro
   supply pin without a via (no power-grid connectivity check was run).
-- `make coverage` fails. The queue manager's testbench now builds under Verilator 5.052 (13
-  minutes of processor time), but its run fails on review case R3-3, the reset beside a waiting
-  zeroization, as `make test-qmgr` does in the simulator (below). A run that fails writes no
-  coverage data, so the queue manager is still measured only through the top-level runs. The key
-  generator's testbench passes both of its Verilator runs and the key check, and its own runs
-  give 84.7% of the key generator's lines and 97.4% of its branches. The last full measurement,
-  made while both testbenches failed, gave 90.6% of lines and 88.5% of branches against 90%, and
-  13 of the 47 cover bins were not hit: seven stages of a job at a partition reset and the six
-  covers bound into the queue manager's own testbench (`doc/test_plan.rst`, Coverage). The other
-  units were not measured again. `make coverage` was not timed from start to end. Its steps took
-  about 74 minutes of processor time in that measurement, and 12 to 15 minutes of wall time on
-  eight free processors is an estimate, not a measurement. It is not part of CI.
+- `make coverage` fails and is not part of CI. The last full measurement gave 90.6% of lines and
+  88.5% of branches against 90%, and 13 of the 47 cover bins were not hit: seven stages of a job
+  at a partition reset and the six covers bound into the queue manager's own testbench
+  (`doc/test_plan.rst`, Coverage). That measurement was made while the queue manager's and the key
+  generator's testbenches did not run under Verilator. Both were testbench faults and are fixed.
+  The key generator's testbench now passes both of its Verilator runs, which alone give 84.7% of
+  its lines and 97.4% of its branches. The queue manager's testbench builds under Verilator, but
+  its run has not been repeated since the fix of review case R3-3, which it failed before. The
+  whole target has not been run since these changes, and it has not been timed from start to end.
+  Its steps took about 74 minutes of processor time in the last measurement, so it would not fit a
+  CI of 120 minutes on two processors beside the mutants and the test suite.
 - Verilator does not count the case arms of a function that combinational logic calls, although
   the tests take every arm, so the core's RAM selection functions are excluded with that reason
   (`dv/coverage/exclusions.tsv`).
-- The queue manager's exactly-once and write-order proofs are bounded (depths 33 and 26). They
-  reach one error record on the ring but no job that writes result data, and they use one AXI
-  window per partition where the builds have four. The scheduler's proofs run at two cores and
-  three partitions and do not cover the hand-over of a request to the key generator. The key
-  store's zeroization proof is bounded to depth 40 with the frame phase left free.
 - The queue manager's window and write-order proofs are bounded (depth 26) and use one AXI
   window per partition. Its exactly-once proof is unbounded. No bound on the time
   from a descriptor's acceptance to its completion is proved: `make formal-qmgr-bound` checks one
@@ -214,6 +211,9 @@ cycles (`make test-divstep`).
   plan assumed for the fairness mix.
 - A job's key is not checked again at dispatch or at the core's first read, because a counted job
   always finds its record unwritten, which `srg_top` asserts in simulation.
+- A `KEY_ZEROIZE` validated before its partition's reset still runs after the reset, with no
+  completion, and its job entry is not given to a new descriptor until then, so the partition has
+  one job fewer than its quota for that time (`doc/interface.rst`, Partition reset).
 - The queue manager offers one waiting `KEY_ZEROIZE` to the key store per cycle and moves on when
   it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
   zeroization before the engine takes it.
