@@ -332,8 +332,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        comparator per header and one each for the grant and install not yet in the table. A writer
        is also kept off the slot of a waiting owner change and off the range the engine works on.
      - ``test-keystore`` (``test_overlap``); ``formal-keystore`` (``records_apart``, by induction);
-       ``test-top`` (``kr_overlap_ecc_user_first``, ``kr_overlap_ecc_writer_first``,
-       ``kr_overlap_rsa_user_first``, ``kr_overlap_rsa_writer_first``, ``kr_overlap_zeroize``)
+       ``test-top`` (``kr_overlap_ecc_user_first``, ``kr_overlap_rsa_user_first``,
+       ``kr_overlap_zeroize``; ``kr_overlap_ecc_writer_first`` and ``kr_overlap_rsa_writer_first``
+       are known failures, see the README)
    * - L12
      - Validated ``KEY_ZEROIZE`` jobs queued in a four-entry FIFO, and the key store's engine waited
        on the head's record until its users ended. One partition's zeroization behind an RSA-4096

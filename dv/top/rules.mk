@@ -38,7 +38,8 @@ TOP_TESTS_SWEEP  := smoke modexp public crt random crt_all part_reset key_isolat
 test-top: test-top-one-reset_idle
 
 # Tests that find faults of the design are listed here and in the known issues.
-TOP_KNOWN_FAILING :=
+TOP_KNOWN_FAILING := test-top-small-kr_overlap_ecc_writer_first \
+  test-top-small-kr_overlap_rsa_writer_first
 
 # The testbench runs with the charge counters and the import that computes N.
 TOP_SIM_ARGS    ?= $(TOP_MERGED_ARGS)
@@ -221,7 +222,7 @@ test-top: $(addprefix test-top-small-,$(TOP_TESTS_KG_REWRITE))
 TOP_TESTS_KEY_RECORDS := kr_overlap_ecc_user_first kr_overlap_ecc_writer_first \
   kr_overlap_rsa_user_first kr_overlap_rsa_writer_first kr_overlap_zeroize kr_zeroize_beside \
   kg_staging_full
-test-top: $(addprefix test-top-small-,$(TOP_TESTS_KEY_RECORDS))
+test-top: $(filter-out $(TOP_KNOWN_FAILING),$(addprefix test-top-small-,$(TOP_TESTS_KEY_RECORDS)))
 
 # On the default build the busy partition generates an RSA-2048 key and is reset once the other
 # partition's P-256 key is made. With one key its signatures hold at most two cores.

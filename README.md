@@ -209,6 +209,17 @@ cycles (`make test-divstep`).
   given a schedule for any s.
 - A 512-bit Miller-Rabin round costs 60,968 core-cycles (`make test-core`), above the 45,000 the
   plan assumed for the fairness mix.
+- Two top-level tests of writers validated one after another fail and are listed as known failures
+  (`TOP_KNOWN_FAILING` in `dv/top/rules.mk`). In `kr_overlap_ecc_writer_first` an `ECC_IMPORT`
+  held by a signature on its own record keeps the partition's fetch stopped, because the queue
+  manager fetches nothing for a partition while one of its jobs waits to be staged, a condition
+  the specification's fetch rule does not have. The second writer is therefore validated about
+  890,000 cycles late, the test's `RESUME` meets the wrong pause, and the ring stays paused with
+  two signatures unfetched. `kr_overlap_rsa_writer_first` fails the same way at its first
+  refusal (an `RSA_IMPORT` whose range covers a running generation's header is not completed
+  within 2,000,000 cycles), and later signatures with the imported key do not match the model.
+  Its cause has not been traced further. Letting a waiting writer not stop the fetch was tried
+  and broke the queue manager's staging order (`test-qmgr`), so it is not in the design.
 - A job's key is not checked again at dispatch or at the core's first read, because a counted job
   always finds its record unwritten, which `srg_top` asserts in simulation.
 - A `KEY_ZEROIZE` validated before its partition's reset still runs after the reset, with no
