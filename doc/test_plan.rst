@@ -776,8 +776,11 @@ A row leaves the table only when it no longer builds or its line is gone. The ro
 in ``mutants/joined.txt`` run in ``make mutants``, and ``make mutants`` runs in CI.
 
 Each row is planted in a copy of the tree under ``build/mutants``, never in the product, and its
-test runs there. Every test first runs without a mutant and must pass. Four times its wall time,
-and at least 120 s, is the time-out of its mutants. A row ends in one of these outcomes:
+test runs there. Every test first runs without a mutant and must pass. Six times its wall time,
+and at least 900 s, is the time-out of its mutants, because the baselines run before the rest of
+CI loads the machine and a mutant that keeps a testbench running to its cycle watchdog runs far
+longer than a pass. With 120 s and four times, three key store and queue manager rows whose
+testbenches had already reported the fault ran into the time-out under a load average of 34. A row ends in one of these outcomes:
 
 .. list-table::
    :header-rows: 1

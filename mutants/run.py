@@ -205,7 +205,10 @@ def main():
             if outcome != "survived":
                 sys.exit(f"mutants: {test} fails without a mutant ({outcome}), "
                          f"see {args.work}/baseline_{test}.log")
-            limits[test] = max(120.0, 4 * seconds)
+            # The baselines run before the rest of CI loads the machine, and a mutant that keeps
+            # a testbench running to its cycle watchdog takes far longer than a pass, so the
+            # time-out is generous.
+            limits[test] = max(900.0, 6 * seconds)
 
     # MUTANTS
     # A survivor with a proof runs the proof, which reads the unmutated tree and writes its own
