@@ -836,7 +836,49 @@ system time of every process it started, package installation included, and keep
 ``build/ci``. ``make coverage`` is not one of the targets, because it fails today (Coverage).
 
 The whole of CI should take about 30 minutes on eight processors and well under 120 minutes on
-two, so its processor time is the figure to watch. Each target below was timed once on a machine
+two, so its processor time is the figure to watch. One ``.ci/run`` of the merged design on a clean
+clone, with an empty ``HOME``, on a machine of 8 processors that ran nothing else, printed these
+figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Wall
+     - Processor
+   * - ``make lint``
+     - passed
+     - 526 s
+     - 760 s
+   * - ``make test``
+     - passed
+     - 3,031 s
+     - 11,169 s
+   * - ``make elab``
+     - passed
+     - 17 s
+     - 11 s
+   * - ``make mutants``
+     - passed (54 rows, 52 killed, 1 proved equivalent, 1 waived, 0 survivors)
+     - 1,683 s
+     - 3,443 s
+   * - ``make formal``
+     - passed
+     - 1,083 s
+     - 1,268 s
+   * - whole run
+     - passed
+     - 3,035 s
+     - 16,656 s
+
+The run misses the aim. It takes 51 minutes on eight processors, and its 16,656 s of processor
+time alone is 139 minutes on two processors, over the limit of 120. ``make test`` holds two thirds
+of the processor time. Its longest single runs are the top-level key-generation and key-record
+tests on the two-core build and the ``core`` and ``core_ecc`` unit runs, and the two known failures
+run last, one after the other.
+
+The figures below are older, taken target by target. Each target below was timed once on a machine
 of 8 processors shared with other work, whose load average is given beside the figure, so the
 wall times are longer than on an idle machine. Processor time is the user and system time of
 every process of the target.

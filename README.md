@@ -168,6 +168,10 @@ cycles (`make test-divstep`).
   registers among them) that reach outputs are still unknown. The GDS merge, KLayout DRC and LVS
   have not been run. The macro pins are off the Metal2 grid, and 64 power stripes graze a macro
   supply pin without a via (no power-grid connectivity check was run).
+- CI misses its time aim. One `.ci/run` on eight processors took 3,035 s of wall time and
+  16,656 s of processor time (`make test` 11,169 s, `make mutants` 3,443 s, `make formal` 1,268 s,
+  `make lint` 760 s), which is about 139 minutes on a two-processor machine, over the limit of 120
+  (`doc/test_plan.rst`, CI).
 - `make coverage` fails and is not part of CI. The last full measurement gave 90.6% of lines and
   88.5% of branches against 90%, and 13 of the 47 cover bins were not hit: seven stages of a job
   at a partition reset and the six covers bound into the queue manager's own testbench
