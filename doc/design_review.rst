@@ -312,7 +312,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - minor
      - The merged write value and the addressed owner are taken in the APB setup phase.
      - ``test-regs``; ``make pnr`` at commit a8c82d0 still misses by 0.466 ns from ``apb_paddr_i``
-       to the register file's ``read_q`` (not fixed)
+       to the register file's ``read_q`` (not fixed), under input constraints that were 0.54 ns
+       optimistic at the slow corner
    * - L10
      - An ``RSA_KEYGEN`` kept its staged e word until the generation completed. Staging is freed
        in placement order, so while a generation ran, the partition's later jobs could stage only

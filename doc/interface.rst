@@ -51,6 +51,12 @@ The block has one clock (``clk_i``, 96 MHz) and one active-low asynchronous rese
 released synchronously to ``clk_i`` by the integrator. There is no clock crossing inside the block.
 Reset behaviour is given in `Resets`_.
 
+Every input and output is taken to be registered on the far side, by logic on the same clock tree
+as the block. The far side launches each input at most 3.0 ns after its clock edge and keeps it
+for at least 0.2 ns after the edge, and it needs each output 3.0 ns before its capturing edge and
+held until 0.2 ns after it. The constraints give these budgets against the tree's insertion delay
+at the slow corner for setup and at the fast corner for hold.
+
 Ports
 -----
 

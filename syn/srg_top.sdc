@@ -3,34 +3,59 @@ create_clock -name clk_i -period 10.417 [get_ports clk_i]
 
 # CLOCK LATENCY
 # The bus fabric and the entropy source sit on the same clock tree as the engine, so their
-# registers see clk_i with the same insertion delay as ours. The port delays are given against
-# clk_bus, a virtual copy of clk_i that carries this delay as source latency, so that setup and
-# hold at the ports compare registers on both sides of the bus at the same clock edge. The latency
-# of a virtual clock must be a source latency, because a network latency is dropped once the
-# clock tree is built.
+# registers see clk_i with the insertion delay of ours. The port delays are given against clk_bus,
+# a virtual copy of clk_i with a source latency, so that setup and hold at the ports compare
+# registers on both sides of the bus. The latency of a virtual clock must be a source latency,
+# because a network latency is dropped once the clock tree is built.
 #
-# One figure serves both corners. The routed tree of the layout build reaches its registers 2.30
-# to 2.34 ns after clk_i at the slow corner and 1.14 to 1.36 ns at the fast corner (make pnr), so
-# 1.8 ns leaves input setup at the slow corner and input hold at the fast corner about 0.5 ns
-# optimistic, and output setup and hold as much pessimistic. A -min and -max pair does not mend
-# this, because it is read as early and late latency within each check and not per corner.
-set clock_insertion 1.8
+# The routed tree of the layout build reaches its registers 2.30 to 2.34 ns after clk_i at the
+# slow corner and 1.14 to 1.36 ns at the fast corner (make pnr of commit a8c82d0). Synthesis and
+# the layout flow read one constraint file for both corners, and a -min and -max pair of latencies
+# is read as early and late latency within each check, not per corner. clk_bus therefore keeps one
+# latency, and each port delay below carries the difference to the corner where its check binds:
+# setup at the slow corner, hold at the fast one.
+#
+# Clock tree synthesis lengthens the tree toward the latency of clk_bus, so the figures above hold
+# only for the 1.8 ns that the tree of that layout was built against. Measure the tree again after
+# any change of bus_latency.
+set bus_latency 1.8
 create_clock -name clk_bus -period 10.417
-set_clock_latency -source $clock_insertion [get_clocks clk_bus]
+set_clock_latency -source $bus_latency [get_clocks clk_bus]
 
-# Before the clock tree exists, clk_i is ideal and is given the same delay as network latency.
-# The propagated tree replaces it after clock tree synthesis.
-set_clock_latency $clock_insertion [get_clocks clk_i]
+# Before the clock tree exists, clk_i is ideal and is given the slow corner's insertion delay as
+# network latency, so that synthesis sees the port budgets below as the slow corner does. The
+# propagated tree replaces it after clock tree synthesis.
+set slow_insertion 2.32
+set_clock_latency $slow_insertion [get_clocks clk_i]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
+# BUS BUDGETS
+# Every port is registered on the far side. The fabric launches inputs 3.0 ns after its clock
+# edge and captures outputs 3.0 ns before it, and leaves at least 0.2 ns of hold to either side.
+set input_budget 3.0
+set output_budget 3.0
+set bus_hold 0.2
+
+# FABRIC CLOCK AT EACH CHECK
+# Each check takes the end of the measured range that is worse for it: a late launch and an early
+# capture at the slow corner, an early launch and a late capture at the fast corner.
+set slow_launch 2.34
+set slow_capture 2.30
+set fast_launch 1.14
+set fast_capture 1.36
+
 # PORT DELAYS
-# Every port is registered on the far side. The bus fabric and the entropy source launch and
-# capture on clk_bus, and leave at least 0.2 ns of hold to either side.
-set_input_delay -max 3.0 -clock clk_bus $data_inputs
-set_input_delay -min 0.2 -clock clk_bus $data_inputs
-set_output_delay -max 3.0 -clock clk_bus [all_outputs]
-set_output_delay -min -0.2 -clock clk_bus [all_outputs]
+# Input setup 3.54 ns, output setup 2.50 ns, input hold -0.46 ns and output hold 0.24 ns. At the
+# corner where a check does not bind it is about 1 ns off, pessimistic for input hold at the slow
+# corner and input setup at the fast corner, and optimistic for the output checks there.
+set_input_delay -max [expr {$input_budget + $slow_launch - $bus_latency}] -clock clk_bus \
+  $data_inputs
+set_input_delay -min [expr {$bus_hold + $fast_launch - $bus_latency}] -clock clk_bus $data_inputs
+set_output_delay -max [expr {$output_budget - ($slow_capture - $bus_latency)}] -clock clk_bus \
+  [all_outputs]
+set_output_delay -min [expr {-$bus_hold - ($fast_capture - $bus_latency)}] -clock clk_bus \
+  [all_outputs]
 
 # PORT LOADS
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs

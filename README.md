@@ -165,12 +165,24 @@ cycles (`make test-divstep`).
   `read_q` (review case L9). It misses fast-corner hold by 0.214 ns on `m_axi_wdata_o` and five
   other outputs. This is the second layout to miss, and the best figures are these. The paths
   need a pipeline stage in the key store's lookup and in the register file's APB decode.
-- The port constraints time every port against `clk_bus`, a copy of the clock with one latency
-  of 1.8 ns, while the routed clock tree arrives 2.30 to 2.34 ns late at the slow corner and 1.14
-  to 1.36 ns at the fast corner. Input setup at the slow corner and input hold at the fast corner
-  are therefore about 0.5 ns optimistic, and the output checks as much pessimistic. A pair of
-  minimum and maximum latencies was read by synthesis as skew within one check, so a per-corner
-  model (one constraint file a corner) is still to be written.
+- The port constraints time every port against `clk_bus`, a copy of the clock with one source
+  latency of 1.8 ns, and fold the routed tree's insertion delay at the corner where each check
+  binds into the port delays: 2.30 to 2.34 ns for setup at the slow corner and 1.14 to 1.36 ns for
+  hold at the fast corner, as `make pnr` measured at commit a8c82d0. Against the constraints of
+  that layout this moves input setup by -0.54 ns, output setup by +0.50 ns, input hold by -0.66 ns
+  and output hold by +0.44 ns at both corners. The router's timing moved the port slacks of a
+  small test design by exactly these amounts, but the layout build has not been run on the new
+  constraints. On the netlist of commit a8c82d0 they would take the miss from `apb_paddr_i` to
+  about 1.0 ns and fast-corner hold on `m_axi_wdata_o` to about +0.23 ns.
+- At the corner where a port check does not bind it is about 1 ns off. Input hold at the slow
+  corner is 1.16 ns pessimistic, so the router adds hold delay on input paths that the bus does
+  not need. A constraint file per corner would avoid this, but synthesis and the layout flow each
+  read one file.
+- Clock tree synthesis lengthens the tree toward the latency of `clk_bus` (`tools/README.rst`),
+  so the port delays hold only while the tree lands where it did at commit a8c82d0. The next
+  `make pnr` must give the tree's latency at both corners (the clock latency report in the report
+  step's log) and the port slacks, and the four latencies in `syn/srg_top.sdc` must be set from
+  them if they moved.
 - `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check` pass on the layout of commit
   a8c82d0, which is not the design of this release. The merged GDS (`make pnr-gds`) was written
   after a final step cut short before extraction. `make pnr-drc` (the PDK's KLayout deck, density
