@@ -567,7 +567,9 @@ state is valid, being written (held by an import or a key generation), being zer
 ``ECDH`` and ``X25519``. No other operation reads a key record.
 
 The validator's lookup of the header slot is a claim that the key store grants or denies in one
-cycle, together with the test of the record:
+cycle, together with the test of the record. The key store registers the request first, so the
+test and the claim happen in the cycle after the request and the answer reaches the validator two
+cycles after it. Every rule below holds in the cycle of the test:
 
 - A user is granted on a valid record that no writer holds and no zeroization names, and is then
   counted. It stays counted until its completion record is written or sent to the overflow FIFO,

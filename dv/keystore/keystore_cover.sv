@@ -20,7 +20,7 @@ module srg_keystore_cover
     RECORD_ZEROIZING
   } record_state_e;
 
-  // The lookup answers one cycle after its request.
+  // The lookup answers one cycle after the key store registers its request.
   covergroup cg_key_record with function sample (key_claim_e claim, record_state_e state);
     claim: coverpoint claim {
       bins user = {KEY_CLAIM_USE}; bins writer = {KEY_CLAIM_WRITE}; bins zeroize = {KEY_CLAIM_ZERO};
@@ -76,7 +76,7 @@ bind srg_keystore srg_keystore_cover #(
 ) u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .lookup_i   (lookup_i),
+    .lookup_i   (request_q),
     .lookup_o   (lookup_o),
     .key_quiet_o(key_quiet_o)
 );

@@ -302,7 +302,7 @@ bind srg_keystore srg_keystore_props #(
     .grant_length_i    (grant_length_q)
 );
 
-// Record claims of srg_keystore against a shadow kept from the claims and releases at its ports.
+// Record claims of srg_keystore against a shadow kept from its registered claims and the releases.
 module srg_keystore_claim_props
   import srg_pkg::*;
 #(
@@ -491,7 +491,7 @@ bind srg_keystore srg_keystore_claim_props #(
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .owner_i          (owner_i),
-    .lookup_i         (lookup_i),
+    .lookup_i         (request_q),
     .granted          (granted),
     .check_release_i  (check_release_i),
     .done_release_i   (done_release_i),

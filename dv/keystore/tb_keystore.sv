@@ -205,6 +205,8 @@ module tb_keystore;
   // checked.
   expect_t lookup_expect;
   logic lookup_pending = 1'b0;
+  expect_t lookup_expect_next;  // the key store answers two cycles after the request
+  logic lookup_pending_next = 1'b0;
 
   always @(negedge clk) begin
     if (!rst_ni) begin
@@ -216,6 +218,7 @@ module tb_keystore;
         expected_alarm[h] = '0;
       end
       lookup_pending = 1'b0;
+      lookup_pending_next = 1'b0;
       cycle = 0;
     end else begin
       cycle++;
@@ -263,6 +266,9 @@ module tb_keystore;
               lookup_expect.data);
         lookup_pending = 1'b0;
       end
+      lookup_pending = lookup_pending_next;
+      lookup_expect = lookup_expect_next;
+      lookup_pending_next = 1'b0;
 
       // OWNER CHANGES
       // Ownership is checked the cycle after a request, so a slot asked for in the last cycle
@@ -328,13 +334,14 @@ module tb_keystore;
             PARTS - 1
         ));
         lookup_req <= '{valid: 1'b1, part: part, slot: slot, claim: KEY_CLAIM_NONE, length: '0};
-        lookup_expect.error = owns(part, slot);
-        lookup_expect.data = 64'({
+        lookup_expect_next.error = owns(part, slot);
+        lookup_expect_next.data = 64'({
           valid_model[slot],
           valid_model[slot] ? kind_model[slot] : KEY_KIND_NONE,
           valid_model[slot] ? length_model[slot] : 7'd0
         });
-        lookup_pending = !frozen[slot];
+        lookup_pending_next = !frozen[slot];
+        last_request[slot] = cycle;
       end
     end
   end
@@ -396,6 +403,7 @@ module tb_keystore;
     lookup_req <= '{valid: 1'b1, part: part, slot: slot, claim: kind, length: KEY_LEN_W'(length)};
     @(negedge clk);
     lookup_req <= '0;
+    @(negedge clk);
     granted = lookup.granted;
     if (granted && kind == KEY_CLAIM_USE) use_model[slot]++;
   endtask
@@ -431,6 +439,7 @@ module tb_keystore;
     lookup_req <= '{valid: 1'b1, part: part, slot: slot, claim: KEY_CLAIM_NONE, length: '0};
     @(negedge clk);
     lookup_req <= '0;
+    @(negedge clk);
     check({what, " owned"}, 64'(lookup.owned), 64'(owned));
     check({what, " valid"}, 64'(lookup.valid), 64'(valid));
     check({what, " busy"}, 64'(lookup.busy), 64'(busy));
@@ -566,14 +575,15 @@ module tb_keystore;
     valid_model[first] = 1'b0;
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_SLOT, "use after a failed import");
 
-    // a claim and a release of one slot in the same cycle
+    // a claim tested in the cycle of a release of the same slot
     fill_record(SHARED, part, first, 3, KEY_KIND_P384);
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_OK, "user before the crossing");
     @(negedge clk);
     lookup_req <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_USE, length: '0};
-    done_release <= '{valid: 1'b1, slot: first, claim: KEY_CLAIM_USE};
     @(negedge clk);
     lookup_req   <= '0;
+    done_release <= '{valid: 1'b1, slot: first, claim: KEY_CLAIM_USE};
+    @(negedge clk);
     done_release <= '0;
     check("claim and release crossing", 64'(users_of(first)), 1);
     give_back(1'b1, KEY_CLAIM_USE, first);
@@ -744,18 +754,25 @@ module tb_keystore;
       set_owner(first, 1, 1'b1, part);
       fill_record(SHARED, part, first, 1, KEY_KIND_X25519);
       fork
-        zeroize(1'b1, part, first, 1, response, cycles);
+        // The owner change comes one cycle after the first claim, because the key store tests a
+        // claim in the cycle after its request.
+        begin
+          @(negedge clk);
+          zeroize(1'b1, part, first, 1, response, cycles);
+        end
         begin
           // a use claim in every cycle around the owner change
           repeat (offset) @(negedge clk);
           for (int c = 0; c < 12; c++) begin
             @(negedge clk);
-            if (c > 0 && lookup.granted) users++;
+            if (c > 1 && lookup.granted) users++;
             lookup_req <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_USE,
                             length: '0};
           end
           @(negedge clk);
           lookup_req <= '0;
+          if (lookup.granted) users++;
+          @(negedge clk);
           if (lookup.granted) users++;
           repeat (10) @(negedge clk);
           if (users > 0) begin
@@ -864,24 +881,26 @@ module tb_keystore;
     @(negedge clk);
     lookup_req <= '{valid: 1'b1, part: part, slot: header, claim: KEY_CLAIM_WRITE, length: 7'd4};
     @(negedge clk);
-    check("first of two claims granted", 64'(lookup.granted), 1);
     lookup_req <= '{valid: 1'b1, part: part, slot: header + 3, claim: KEY_CLAIM_WRITE,
                     length: 7'd3};
     @(negedge clk);
     lookup_req <= '0;
+    check("first of two claims granted", 64'(lookup.granted), 1);
+    @(negedge clk);
     check("second of two claims refused", 64'(lookup.granted), 0);
     check("second of two claims sees the overlap", 64'(lookup.overlap), 1);
     overlap_release(header);
 
-    // an install shows in the cycle after it, before the table holds it
+    // an install shows in the cycle after it, before the table holds it, and the claim asked for
+    // together with the install is tested in that cycle
     @(negedge clk);
     install <= '{valid: 1'b1, part: part, slot: header, kind: KEY_KIND_P384, length: 7'd4};
-    @(negedge clk);
-    install <= '0;
     lookup_req <= '{valid: 1'b1, part: part, slot: header + 2, claim: KEY_CLAIM_WRITE,
                     length: 7'd3};
     @(negedge clk);
+    install <= '0;
     lookup_req <= '0;
+    @(negedge clk);
     check("writer right after an install refused", 64'(lookup.granted), 0);
     valid_model[header] = 1'b1;
     kind_model[header] = KEY_KIND_P384;

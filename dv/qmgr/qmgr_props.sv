@@ -375,8 +375,8 @@ module srg_qmgr_props
 
   validate_holds_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    validate_state != '0 |-> validate_state <= 3'd6
-      && (state_q[validate_part][validate_job] == JOB_CHECK || reset_age_q[validate_part] == 2'd1));
+    validate_state != '0 |->
+      state_q[validate_part][validate_job] == JOB_CHECK || reset_age_q[validate_part] == 2'd1);
 
   offer_loads_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -601,7 +601,6 @@ module srg_qmgr_proof_props
     input logic [7:0] m_axi_arlen_o,
     input part_id_t [READ_IDS-1:0] read_part,  // per read ID
     input part_id_t write_part,  // burst at AW
-    input logic [2:0] validate_state,
     input part_id_t validate_part,
     input part_id_t offer_part,
     input job_t offer_held,
@@ -698,7 +697,7 @@ module srg_qmgr_proof_props
 
   validate_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    validate_state <= 3'd6 && validate_part < NumParts);
+    validate_part < NumParts);
 
   offer_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -803,7 +802,6 @@ bind srg_qmgr srg_qmgr_proof_props #(
       u_read.tracker_q[0].part
     }),
     .write_part(u_writer.u_burst.cur_q.part),
-    .validate_state(u_validate.state_q),
     .validate_part(u_validate.part_q),
     .offer_part(u_offer.offer_part_q),
     .offer_held(u_offer.job_q),

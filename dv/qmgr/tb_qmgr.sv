@@ -85,6 +85,7 @@ module tb_qmgr
   logic            [NP-1:0][        QUOTA_W-1:0] part_inflight;
   key_lookup_req_t                               key_lookup_req;
   key_lookup_t                                   key_lookup;
+  key_lookup_t                                   key_answer;  // the key store answers two cycles late
   key_use_t                                      key_release;
   key_use_t                                      key_done;
   logic            [CFG.num_key_slots-1:0]       key_quiet;
@@ -1096,39 +1097,41 @@ module tb_qmgr
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_lookup <= '0;
+      key_answer <= '0;
       zero_ready_roll <= 1'b0;
       key_zero_rsp <= '0;
       zero_wait = 0;
       write_held.delete();
       part_reset_q <= '0;
     end else begin
-      key_lookup <= '0;
+      key_lookup <= key_answer;
+      key_answer <= '0;
       if (key_lookup_req.valid) begin
         int owner;
         key_kind_e kind;
         bit held;
         owner = int'(key_lookup_req.slot) / KEY_SLOTS_PER_PART;
         kind  = stub_kind(int'(key_lookup_req.slot) % KEY_SLOTS_PER_PART);
-        key_lookup.owned  <= (owner == int'(key_lookup_req.part));
-        key_lookup.valid  <= (kind != KEY_KIND_NONE);
-        key_lookup.kind   <= kind;
-        key_lookup.length <= KEY_LEN_W'(stub_length(kind));
+        key_answer.owned  <= (owner == int'(key_lookup_req.part));
+        key_answer.valid  <= (kind != KEY_KIND_NONE);
+        key_answer.kind   <= kind;
+        key_answer.length <= KEY_LEN_W'(stub_length(kind));
         // The stub's records are never zeroized, and unless the stub keeps write claims, every
         // owned claim is granted.
         held = write_held.exists(int'(key_lookup_req.slot));
-        key_lookup.writing <= held;
+        key_answer.writing <= held;
         unique case (key_lookup_req.claim)
           KEY_CLAIM_USE, KEY_CLAIM_ZERO: begin
-            key_lookup.granted <= (owner == int'(key_lookup_req.part)) && kind != KEY_KIND_NONE
+            key_answer.granted <= (owner == int'(key_lookup_req.part)) && kind != KEY_KIND_NONE
                 && !held;
           end
           KEY_CLAIM_WRITE: begin
-            key_lookup.granted <= (owner == int'(key_lookup_req.part)) && !held;
+            key_answer.granted <= (owner == int'(key_lookup_req.part)) && !held;
             if (stub_holds && owner == int'(key_lookup_req.part) && !held) begin
               write_held[int'(key_lookup_req.slot)] = 1'b1;
             end
           end
-          default: key_lookup.granted <= 1'b0;
+          default: key_answer.granted <= 1'b0;
         endcase
         if (key_lookup_req.claim == KEY_CLAIM_USE && owner == int'(key_lookup_req.part)
             && kind != KEY_KIND_NONE && !held) begin

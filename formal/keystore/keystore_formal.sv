@@ -362,8 +362,10 @@ module keystore_formal
   logic [         1:0]                context_q;
   slot_id_t [1:0]                     context_slot_q;
   logic                               lookup_granted;
+  key_lookup_req_t                    request;  // the lookup as the key store tests it
 
-  assign lookup_granted = lookup_i.valid && dut.granted;
+  assign request = dut.request_q;
+  assign lookup_granted = request.valid && dut.granted;
 
   function automatic logic gives(key_use_t given, int slot, key_claim_e claim);
     return given.valid && given.claim == claim && given.slot == slot_id_t'(slot);
@@ -386,7 +388,7 @@ module keystore_formal
       if (gives(check_release_i, s, KEY_CLAIM_ZERO)) assume (pending_q[s]);
       if (gives(done_release_i, s, KEY_CLAIM_ZERO)) assume (1'b0);
       // a user count stays within one quota
-      if (lookup_i.valid && lookup_i.claim == KEY_CLAIM_USE && lookup_i.slot == slot_id_t'(s))
+      if (request.valid && request.claim == KEY_CLAIM_USE && request.slot == slot_id_t'(s))
         assume (users_q[s] != '1);
     end
     if (kg_claim_i.valid) begin
@@ -394,6 +396,7 @@ module keystore_formal
       assume (kg_claim_i.part < 2);
     end
     assume (lookup_i.part < 2);
+    assume (request.slot < NumSlots && request.part < 2);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -406,14 +409,14 @@ module keystore_formal
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
         logic here;
-        here = lookup_granted && lookup_i.slot == slot_id_t'(s);
-        users_q[s] <= users_q[s] + KEY_USE_W'(here && lookup_i.claim == KEY_CLAIM_USE)
+        here = lookup_granted && request.slot == slot_id_t'(s);
+        users_q[s] <= users_q[s] + KEY_USE_W'(here && request.claim == KEY_CLAIM_USE)
             - KEY_USE_W'(gives(check_release_i, s, KEY_CLAIM_USE))
             - KEY_USE_W'(gives(done_release_i, s, KEY_CLAIM_USE));
-        if (here && lookup_i.claim == KEY_CLAIM_WRITE) hold_q[s] <= 1'b1;
+        if (here && request.claim == KEY_CLAIM_WRITE) hold_q[s] <= 1'b1;
         else if (gives(check_release_i, s, KEY_CLAIM_WRITE)
                  || gives(done_release_i, s, KEY_CLAIM_WRITE)) hold_q[s] <= 1'b0;
-        if (here && lookup_i.claim == KEY_CLAIM_ZERO && !part_clear_i[lookup_i.part[0]])
+        if (here && request.claim == KEY_CLAIM_ZERO && !part_clear_i[request.part[0]])
           pending_q[s] <= 1'b1;
         else if (gives(check_release_i, s, KEY_CLAIM_ZERO)
                  || (dut.zero_taken && dut.zero_first_q == slot_id_t'(s))) pending_q[s] <= 1'b0;
@@ -500,13 +503,13 @@ module keystore_formal
     if (rst_ni) begin
       // a claim is granted only on a record that no writer holds and no zeroization names
       user_on_usable_record :
-      assert (!(lookup_granted && lookup_i.claim == KEY_CLAIM_USE)
-              || (dut.record_valid[lookup_i.slot[1:0]] && !writing_model[lookup_i.slot[1:0]]
-                  && owns(lookup_i.slot, lookup_i.part)));
+      assert (!(lookup_granted && request.claim == KEY_CLAIM_USE)
+              || (dut.record_valid[request.slot[1:0]] && !writing_model[request.slot[1:0]]
+                  && owns(request.slot, request.part)));
       writer_alone :
-      assert (!(lookup_granted && lookup_i.claim == KEY_CLAIM_WRITE)
-              || (!writing_model[lookup_i.slot[1:0]] && !pending_q[lookup_i.slot[1:0]]
-                  && owns(lookup_i.slot, lookup_i.part)));
+      assert (!(lookup_granted && request.claim == KEY_CLAIM_WRITE)
+              || (!writing_model[request.slot[1:0]] && !pending_q[request.slot[1:0]]
+                  && owns(request.slot, request.part)));
 
       // the engine writes and reads a record only once no job uses it and no writer holds it
       engine_after_users :

@@ -492,7 +492,7 @@ module qmgr_formal
   // Every internal name that the properties read is taken here, and nowhere else.
   localparam int unsigned Entries = srg_qmgr_writer_pkg::WRITER_ENTRIES;
   localparam logic [2:0] ValidateIdle = 3'd0;
-  localparam logic [2:0] ValidateDone = 3'd6;
+  localparam logic [2:0] ValidateDone = 3'd7;
 
   job_state_e [NumParts-1:0][JOB_SLOTS-1:0] slot_state;
   job_move_t                                check_done;

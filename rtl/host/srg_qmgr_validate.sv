@@ -49,6 +49,7 @@ module srg_qmgr_validate
     V_READ,
     V_CHECK,
     V_LOOKUP,
+    V_LOOKUP_WAIT,
     V_LOOKUP_RSP,
     V_WAIT,
     V_DONE
@@ -497,7 +498,8 @@ module srg_qmgr_validate
             record_length_q <= record_length;
             state_q <= (check_status == ST_OK && op_keyed) ? V_LOOKUP : V_WAIT;
           end
-          V_LOOKUP: state_q <= V_LOOKUP_RSP;
+          V_LOOKUP: state_q <= V_LOOKUP_WAIT;
+          V_LOOKUP_WAIT: state_q <= V_LOOKUP_RSP;
           V_LOOKUP_RSP: begin
             if (lookup_offset_q == '0) begin
               header_status_q <= key_status;
@@ -520,7 +522,7 @@ module srg_qmgr_validate
           V_DONE: begin
             if (finish) state_q <= V_IDLE;
           end
-          default:  state_q <= V_IDLE;
+          default: state_q <= V_IDLE;
         endcase
       end
     end
@@ -539,15 +541,27 @@ module srg_qmgr_validate
       };
 
   // A claim goes back when the job is turned down after its lookup or its partition is reset.
+  // A reset while the key store tests the header leaves the validator idle when the answer comes,
+  // so a claim granted then is given back in the answer's cycle. The descriptor words still hold
+  // the slot in that cycle, because a new job reads its own only from the cycle after.
   logic claim_held;
+  logic abandoned_q;  // the reset came while the header lookup was in the key store
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandoned_q <= 1'b0;
+    end else begin
+      abandoned_q <= abort && state_q == V_LOOKUP_WAIT && lookup_offset_q == '0;
+    end
+  end
 
   assign claim_held = claimed_q
       || (state_q == V_LOOKUP_RSP && lookup_offset_q == '0 && key_lookup_i.granted);
-  assign key_release_o = '{
-          valid: claim_held && ((finish && status_q != ST_OK) || abort),
-          slot: desc.key_slot,
-          claim: claim
-      };
+  logic claim_given_back;
+
+  assign claim_given_back = (claim_held && ((finish && status_q != ST_OK) || abort))
+      || (abandoned_q && key_lookup_i.granted);
+  assign key_release_o = '{valid: claim_given_back, slot: desc.key_slot, claim: claim};
   assign zero_valid_o = finish && status_q == ST_OK && op_zeroize;
   assign zero_length_o = key_length_q;
   assign busy_o = (state_q != V_IDLE);
@@ -589,7 +603,7 @@ module srg_qmgr_validate
 `ifndef SYNTHESIS
   a_lookup_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    key_lookup_o.valid |=> state_q == V_LOOKUP_RSP || state_q == V_IDLE);
+    key_lookup_o.valid |=> state_q == V_LOOKUP_WAIT ##1 state_q == V_LOOKUP_RSP);
 
   a_check_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -615,6 +615,23 @@ module srg_keystore
         || (owner_mark && mark_holds && cover_header_q == slot_id_t'(s));
   end
 
+  // LOOKUP REQUEST
+  // The validator's request is registered before the record test, together with the end of the
+  // claimed range, so that the path from the validator through the overlap comparators into the
+  // grant is cut. The lookup answers two cycles after its request.
+  key_lookup_req_t                  request_q;
+  logic            [SLOT_COUNT_W:0] claim_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q   <= '0;
+      claim_end_q <= '0;
+    end else begin
+      request_q   <= lookup_i;
+      claim_end_q <= {2'b0, lookup_i.slot} + (SLOT_COUNT_W + 1)'(lookup_i.length);
+    end
+  end
+
   // RECORD OVERLAP
   // A write claim at header K of length L meets another record when a live header h other than K
   // lies below K + L and its record reaches past K. Every header has its own comparator on the
@@ -622,7 +639,6 @@ module srg_keystore
   // record counts as live while it is valid, written, zeroized or still read by counted users.
   logic [NUM_SLOTS-1:0] live;  // live in the registered table
   logic [NUM_SLOTS-1:0] overlap_here;
-  logic [SLOT_COUNT_W:0] claim_end;
   logic grant_overlap;
   logic install_overlap;
   logic lookup_overlap;
@@ -633,19 +649,19 @@ module srg_keystore
         && {2'b0, header} + (SLOT_COUNT_W + 1)'(length) > {2'b0, first};
   endfunction
 
-  assign claim_end = {2'b0, lookup_i.slot} + (SLOT_COUNT_W + 1)'(lookup_i.length);
-
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_overlap
     assign live[s] = valid_q[s] || hold_q[s] || kg_here[s] || zero_claimed[s] || engine_here[s]
         || owner_here[s] || !quiet[s];
-    assign overlap_here[s] = live[s] && meets(slot_id_t'(s), length_q[s], lookup_i.slot, claim_end);
+    assign overlap_here[s] = live[s] && meets(
+        slot_id_t'(s), length_q[s], request_q.slot, claim_end_q
+    );
   end
 
   assign grant_overlap = grant_q && !grant_void_q && grant_claim_q == KEY_CLAIM_WRITE && meets(
-      grant_slot_q, grant_length_q, lookup_i.slot, claim_end
+      grant_slot_q, grant_length_q, request_q.slot, claim_end_q
   );
   assign install_overlap = install_q && install_sets_valid_q && meets(
-      install_slot_q, install_length_q, lookup_i.slot, claim_end
+      install_slot_q, install_length_q, request_q.slot, claim_end_q
   );
   assign lookup_overlap = (|overlap_here) || grant_overlap || install_overlap;
 
@@ -654,20 +670,21 @@ module srg_keystore
   // which for an owner change may hold no record.
   logic zero_range_hit;
 
-  assign zero_range_hit = lookup_i.claim == KEY_CLAIM_WRITE && ((owner_zero_req_i.valid
-      && owner_zero_req_i.first >= lookup_i.slot && {2'b0, owner_zero_req_i.first} < claim_end)
-      || (state_q != ZERO_IDLE && {2'b0, zero_first_q} < claim_end
-      && {2'b0, zero_first_q} + (SLOT_COUNT_W + 1)'(zero_length_q) > {2'b0, lookup_i.slot}));
+  assign zero_range_hit = request_q.claim == KEY_CLAIM_WRITE && ((owner_zero_req_i.valid
+      && owner_zero_req_i.first >= request_q.slot && {2'b0, owner_zero_req_i.first} < claim_end_q)
+      || (state_q != ZERO_IDLE && {2'b0, zero_first_q} < claim_end_q
+      && {2'b0, zero_first_q} + (SLOT_COUNT_W + 1)'(zero_length_q) > {2'b0, request_q.slot}));
 
   // CLAIM
-  // The test of the record happens in the lookup cycle and its grant is seen by every reader from
-  // the next cycle, so a writer that claims in the same or a later cycle sees the user in its count.
+  // The test of the record happens in the cycle after the request and its grant is seen by every
+  // reader from the next cycle, so a writer tested in the same or a later cycle sees the user in its
+  // count.
   logic lookup_owned;
   logic lookup_free;
   logic granted;
 
-  assign lookup_owned = owner_i[lookup_i.slot].assigned &&
-      (owner_i[lookup_i.slot].owner == lookup_i.part);
+  assign lookup_owned = owner_i[request_q.slot].assigned &&
+      (owner_i[request_q.slot].owner == request_q.part);
 
   // The state of the looked-up slot is taken from its own comparators, not from the per-slot
   // vectors, so the late owner-change search joins after the slot multiplexers.
@@ -675,24 +692,24 @@ module srg_keystore
   logic lookup_busy;
 
   always_comb begin
-    lookup_writing = record_held[lookup_i.slot];
+    lookup_writing = record_held[request_q.slot];
     for (int p = 0; p < NUM_PARTS; p++) begin
-      lookup_writing |= kg_hold_q[p] && kg_slot_q[p] == lookup_i.slot;
+      lookup_writing |= kg_hold_q[p] && kg_slot_q[p] == request_q.slot;
     end
-    lookup_busy = zero_claimed[lookup_i.slot] || engine_here[lookup_i.slot]
-        || owner_here[lookup_i.slot]
-        || (owner_mark && mark_holds && cover_header_q == lookup_i.slot) || zero_range_hit;
+    lookup_busy = zero_claimed[request_q.slot] || engine_here[request_q.slot]
+        || owner_here[request_q.slot]
+        || (owner_mark && mark_holds && cover_header_q == request_q.slot) || zero_range_hit;
   end
 
   assign lookup_free = lookup_owned && !lookup_writing && !lookup_busy;
 
   always_comb begin
-    unique case (lookup_i.claim)
-      KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && record_valid[lookup_i.slot];
+    unique case (request_q.claim)
+      KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && record_valid[request_q.slot];
       KEY_CLAIM_WRITE: granted = lookup_free && !lookup_overlap;
       default: granted = 1'b0;
     endcase
-    granted = granted && lookup_i.valid;
+    granted = granted && request_q.valid;
   end
 
   // RECORD TABLE UPDATE
@@ -709,10 +726,10 @@ module srg_keystore
   length_t claim_length;
   logic    claim_keeps_old;
 
-  assign claim_keeps_old = (record_valid[lookup_i.slot] || !quiet[lookup_i.slot]) && record_length(
-      lookup_i.slot
-  ) > lookup_i.length;
-  assign claim_length = claim_keeps_old ? record_length(lookup_i.slot) : lookup_i.length;
+  assign claim_keeps_old = (record_valid[request_q.slot] || !quiet[request_q.slot]) && record_length(
+      request_q.slot
+  ) > request_q.length;
+  assign claim_length = claim_keeps_old ? record_length(request_q.slot) : request_q.length;
 
   // A partition clear in the grant cycle voids the claim but not the grant's valid bit and length.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -725,11 +742,11 @@ module srg_keystore
       grant_void_q <= 1'b0;
     end else begin
       grant_q <= granted;
-      grant_void_q <= part_clear_i[PART_W'(lookup_i.part)];
-      grant_claim_q <= lookup_i.claim;
-      grant_slot_q <= lookup_i.slot;
+      grant_void_q <= part_clear_i[PART_W'(request_q.part)];
+      grant_claim_q <= request_q.claim;
+      grant_slot_q <= request_q.slot;
       grant_length_q <= claim_length;
-      grant_length_ok_q <= !(install_ok && install_i.slot == lookup_i.slot);
+      grant_length_ok_q <= !(install_ok && install_i.slot == request_q.slot);
     end
   end
 
@@ -860,15 +877,15 @@ module srg_keystore
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_q <= '0;
-    end else if (lookup_i.valid) begin
+    end else if (request_q.valid) begin
       lookup_q.owned <= lookup_owned;
-      lookup_q.valid <= record_valid[lookup_i.slot];
+      lookup_q.valid <= record_valid[request_q.slot];
       lookup_q.busy <= lookup_busy;
       lookup_q.writing <= lookup_writing;
-      lookup_q.overlap <= lookup_i.claim == KEY_CLAIM_WRITE && lookup_overlap;
+      lookup_q.overlap <= request_q.claim == KEY_CLAIM_WRITE && lookup_overlap;
       lookup_q.granted <= granted;
-      lookup_q.kind <= record_valid[lookup_i.slot] ? record_kind(lookup_i.slot) : KEY_KIND_NONE;
-      lookup_q.length <= record_valid[lookup_i.slot] ? record_length(lookup_i.slot) : '0;
+      lookup_q.kind <= record_valid[request_q.slot] ? record_kind(request_q.slot) : KEY_KIND_NONE;
+      lookup_q.length <= record_valid[request_q.slot] ? record_length(request_q.slot) : '0;
     end
   end
 
@@ -901,8 +918,8 @@ module srg_keystore
   ));
   a_use_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    granted && lookup_i.claim == KEY_CLAIM_USE |->
-      {1'b0, use_q[lookup_i.slot]} + use_pending[lookup_i.slot] < {1'b0, {KEY_USE_W{1'b1}}});
+    granted && request_q.claim == KEY_CLAIM_USE |->
+      {1'b0, use_q[request_q.slot]} + use_pending[request_q.slot] < {1'b0, {KEY_USE_W{1'b1}}});
   a_hold_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     kg_claim_i.valid |-> record_held[kg_claim_i.slot] && !kg_hold_q[PART_W'(kg_claim_i.part)]);
@@ -925,7 +942,7 @@ module srg_keystore
   end
   a_no_grant_writing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    granted |-> !writing[lookup_i.slot] && !engine_busy[lookup_i.slot]);
+    granted |-> !writing[request_q.slot] && !engine_busy[request_q.slot]);
   a_engine_waits_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == ZERO_WRITE || state_q == ZERO_READ) && has_record_q |->
@@ -935,7 +952,7 @@ module srg_keystore
     state_q == ZERO_IDLE ##1 state_q == ZERO_SEEK |-> record_free);
   a_writer_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    granted && lookup_i.claim == KEY_CLAIM_WRITE |-> !lookup_overlap);
+    granted && request_q.claim == KEY_CLAIM_WRITE |-> !lookup_overlap);
   a_owner_zero_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     owner_zero_req_i.valid && !owner_zero_ready_o |=> owner_zero_req_i.valid &&
