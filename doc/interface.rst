@@ -1235,7 +1235,9 @@ APB management registers
 All registers are 32 bits. Reserved bits read as zero and are ignored on write. An access to an
 address not listed, or to a partition or window beyond the build, completes with PSLVERR and no
 effect. A write to a read-only register is ignored and answers OKAY. PREADY is high in the access
-phase of every transfer, so each transfer takes two cycles.
+phase of every transfer, so each transfer takes two cycles. A read returns the register as it
+stands in the setup phase, except ``KEY_OWNER[s]``, which returns the slot's state in the access
+phase.
 
 .. list-table::
    :header-rows: 1

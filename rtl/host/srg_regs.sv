@@ -222,7 +222,9 @@ module srg_regs
 
   // APB
   // Read data and the error answer are taken in the setup phase, where APB already holds the
-  // address and write data, so every access completes in its first access cycle.
+  // address and write data, so every access completes in its first access cycle. The key-owner
+  // table is the exception: its slot is registered in the setup phase and the table is read in
+  // the access phase, because its multiplexer does not fit behind the address decode.
   decode_t                                         address_decode;
   word_t                                           read_q;
   logic                                            error_q;
@@ -302,14 +304,34 @@ module srg_regs
           end
         end
       end
-      R_KEY_OWNER: begin
-        register_value[PART_ID_W-1:0] = owner_q[index].owner;
-        register_value[OWNER_ASSIGNED] = owner_q[index].assigned;
-        register_value[OWNER_VALID] = key_valid_i[index];
-        register_value[OWNER_BUSY] = change_q && change_slot_q == address_decode.index;
-      end
       default: register_value = '0;
     endcase
+  end
+
+  // KEY-OWNER READS
+  logic     owner_read_q;
+  slot_id_t owner_slot_q;
+  word_t    owner_value;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_read_q <= 1'b0;
+      owner_slot_q <= '0;
+    end else if (psel_i && !penable_i) begin
+      owner_read_q <= !pwrite_i && address_decode.kind == R_KEY_OWNER;
+      owner_slot_q <= address_decode.index;
+    end
+  end
+
+  always_comb begin
+    automatic int unsigned slot = int'(owner_slot_q);
+    owner_value = '0;
+    if (owner_read_q) begin
+      owner_value[PART_ID_W-1:0] = owner_q[slot].owner;
+      owner_value[OWNER_ASSIGNED] = owner_q[slot].assigned;
+      owner_value[OWNER_VALID] = key_valid_i[slot];
+      owner_value[OWNER_BUSY] = change_q && change_slot_q == owner_slot_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,7 +387,7 @@ module srg_regs
     endcase
   end
 
-  assign prdata_o  = (access && !pwrite_i) ? read_q : '0;
+  assign prdata_o  = (access && !pwrite_i) ? (read_q | owner_value) : '0;
   assign pslverr_o = access && error_q;
 
   logic  write_ok;
