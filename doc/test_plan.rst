@@ -32,7 +32,8 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
        job waiting for room; a second import of a free record completes meanwhile; a partition
        reset while an import waits beside staged and running jobs writes no record, clears the wait
        and disturbs no other partition; a window narrowed after validation fails the result burst;
-       the staging order is checked at every placement
+       a partition reset in the cycle the key store tests a signature's header lookup gives the
+       granted claim back; the staging order is checked at every placement
    * - ``test-core-ecc``
      - ECC operations on one core (P-256 and X25519 in CI, every curve in ``test-core-ecc-full``):
        results against Python's cryptography, exact r and s, the corner cases, equal cycles equal

@@ -2283,6 +2283,41 @@ module tb_qmgr
       $display("qmgr: reset beside a waiting zeroization done at cycle %0d", cycle);
     end
 
+    // A partition reset in the cycle the key store tests a signature's header lookup. The
+    // validator is idle when the answer comes, and gives the granted claim back in that cycle.
+    begin
+      int unsigned tag;
+      bit given_back = 1'b0;
+      build_job(PB, OP_RSA_CRT_SIGN, 512, K_OK, 1'b0, tag);
+      ring_doorbell(PB);
+      for (int k = 0; k < 2000 && dut.u_validate.state_q != 3'd3; k++) @(negedge clk);
+      if (dut.u_validate.state_q != 3'd3) fail("signature never reached its header lookup");
+      @(posedge clk);
+      part_reset[PB] <= 1'b1;
+      reset_part = PB;
+      reset_cycle = cycle;
+      host_active[PB] = 1'b0;
+      foreach (jobs[t]) if (jobs[t].part == PB && !jobs[t].done) jobs[t].lost = 1'b1;
+      @(negedge clk);
+      if (dut.u_validate.state_q != 3'd4) begin
+        fail("reset not seen while the key store tests the lookup");
+      end
+      for (int k = 0; k < 3; k++) begin
+        @(negedge clk);
+        if (key_release.valid && key_release.claim == KEY_CLAIM_USE) given_back = 1'b1;
+      end
+      if (!given_back) fail("claim granted beside a partition reset not given back");
+      for (int k = 0; k < 2000 && !part_idle[PB]; k++) @(posedge clk);
+      if (!part_idle[PB]) fail("partition not idle after the reset");
+      setup_partition(PB);
+      wait_cycles(2);
+      part_reset[PB] <= 1'b0;
+      reset_part = -1;
+      wait_cycles(2);
+      host_active[PB] = 1'b1;
+      $display("qmgr: reset beside a header lookup done at cycle %0d", cycle);
+    end
+
     // An import waits for a signature held on its record. The partition's later jobs are fetched,
     // validated, staged and complete meanwhile, and a signature validated after the import finds
     // the record being written. Then a long job holds the staging region while later jobs fill

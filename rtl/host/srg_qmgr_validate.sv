@@ -603,7 +603,8 @@ module srg_qmgr_validate
 `ifndef SYNTHESIS
   a_lookup_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    key_lookup_o.valid |=> state_q == V_LOOKUP_WAIT ##1 state_q == V_LOOKUP_RSP);
+    key_lookup_o.valid |=> state_q == V_LOOKUP_WAIT
+      ##1 (state_q == V_LOOKUP_RSP || state_q == V_IDLE));
 
   a_check_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
