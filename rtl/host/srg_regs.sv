@@ -224,7 +224,8 @@ module srg_regs
   // Read data and the error answer are taken in the setup phase, where APB already holds the
   // address and write data, so every access completes in its first access cycle. The key-owner
   // table is the exception: its slot is registered in the setup phase and the table is read in
-  // the access phase, because its multiplexer does not fit behind the address decode.
+  // the access phase, by reads and by the owner write's check, because its multiplexer does not
+  // fit behind the address decode.
   decode_t                                         address_decode;
   word_t                                           read_q;
   logic                                            error_q;
@@ -308,7 +309,7 @@ module srg_regs
     endcase
   end
 
-  // KEY-OWNER READS
+  // KEY-OWNER ACCESS
   logic     owner_read_q;
   slot_id_t owner_slot_q;
   word_t    owner_value;
@@ -581,21 +582,16 @@ module srg_regs
   // zeroized it and read it back, so the old key can never run under the new owner.
   logic       owner_write;
   key_owner_t owner_written;
-  key_owner_t owner_now_q;
+  key_owner_t owner_now;
 
   assign owner_write = write_ok && address_decode.kind == R_KEY_OWNER && pstrb_i[0];
   assign owner_written.assigned = pwdata_i[OWNER_ASSIGNED];
   assign owner_written.owner = pwdata_i[PART_ID_W-1:0];
 
-  // The addressed owner is read in the setup phase to keep the 512-way mux off the write path.
-  // No owner changes between the two phases, because a change in flight refuses owner writes.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_now_q <= '0;
-    end else if (psel_i && !penable_i) begin
-      owner_now_q <= owner_q[address_decode.index];
-    end
-  end
+  // The addressed owner is read in the access phase from the slot registered in the setup phase,
+  // to keep the 512-way mux off the path from the address. No owner changes between the two
+  // phases, because a change in flight refuses owner writes.
+  assign owner_now = owner_q[owner_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -607,16 +603,16 @@ module srg_regs
       change_old_q <= '0;
     end else begin
       if (owner_write) begin
-        if (!owner_now_q.assigned) begin
+        if (!owner_now.assigned) begin
           if (owner_written.assigned) begin
             owner_q[address_decode.index] <= owner_written;
           end
-        end else if (!owner_written.assigned || owner_written.owner != owner_now_q.owner) begin
+        end else if (!owner_written.assigned || owner_written.owner != owner_now.owner) begin
           change_q <= 1'b1;
           change_request_q <= 1'b1;
           change_slot_q <= address_decode.index;
           change_owner_q <= owner_written;
-          change_old_q <= owner_now_q.owner;
+          change_old_q <= owner_now.owner;
         end
       end
       if (change_request_q && owner_zero_ready_i) begin
