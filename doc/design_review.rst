@@ -310,9 +310,10 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - The key-owner read of the register file, addressed from ``PADDR`` in the access phase, missed
        setup at the slow corner of the layout by 0.271 ns.
      - minor
-     - The merged write value is taken in the APB setup phase. A key-owner read registers its slot
-       in the setup phase and reads the owner table in the access phase, so no path runs from
-       ``PADDR`` through the table into ``read_q``. PREADY stays high in the first access cycle.
+     - The merged write value is taken in the APB setup phase. A key-owner access registers its
+       slot in the setup phase, and the read and the owner write's check read the owner table in
+       the access phase, so no path runs from ``PADDR`` through the table into a register.
+       PREADY stays high in the first access cycle.
      - ``test-regs``; ``test-top-small-reset_access``; ``make pnr`` at commit a8c82d0, before the
        owner table moved to the access phase, missed by 0.466 ns from ``apb_paddr_i`` to the
        register file's ``read_q``, and the layout has not been run since

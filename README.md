@@ -119,8 +119,8 @@ Every figure below names the make target that measured it.
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with at least 0.46 ns on every path (synthesis estimate of the layout, run with 0.5 ns of setup margin, which it misses by 0.04 ns), 1,246,462 cells, 127,366 registers, 22.9 mm², at commit 8b107f7, on the constraints before the bus clock's latency was modelled | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.008 ns beyond it (synthesis estimate), 50,162 cells | `make synth-sched SYNTH_MARGIN=0.5` |
-| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.002 ns beyond it (synthesis estimate), 125,146 cells | `make synth-keystore SYNTH_MARGIN=0.5` |
-| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.03 ns beyond it (synthesis estimate), 103,694 cells, before the waiting writer's change to staging | `make synth-qmgr SYNTH_MARGIN=0.5` |
+| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, and with 0.5 ns of setup margin misses by 0.012 ns on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, while the lookup's path from its registered request to `grant_length_q` keeps 0.256 ns beyond the margin (synthesis estimate), 124,947 cells, 9,657 registers | `make synth-keystore SYNTH_MARGIN=0.5` |
+| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.013 ns beyond it (synthesis estimate), 106,445 cells, 13,456 registers | `make synth-qmgr SYNTH_MARGIN=0.5` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: PDR does not close the stage bounds within 1,200 s, and no trace of a job that stages operands and writes result data was found up to step 63 | `make formal-qmgr-stages`, `make formal-qmgr-staged` |
@@ -163,8 +163,11 @@ cycles (`make test-divstep`).
   setup by 0.516 ns, from the validator's `lookup_slot_q` through the key store's overlap
   comparators to `grant_length_q`, and by 0.466 ns from `apb_paddr_i` to the register file's
   `read_q` (review case L9). It misses fast-corner hold by 0.214 ns on `m_axi_wdata_o` and five
-  other outputs. This is the second layout to miss, and the best figures are these. The paths
-  need a pipeline stage in the key store's lookup and in the register file's APB decode.
+  other outputs. This is the second layout to miss, and the best figures are these. Both setup
+  paths have since been cut in the RTL: the key store registers the validator's lookup before
+  the overlap test, so the answer comes one cycle later, and the register file reads the
+  key-owner table in the APB access phase from a slot registered in the setup phase. The layout
+  has not been run since.
 - The port constraints time every port against `clk_bus`, a copy of the clock with one latency
   of 1.8 ns, while the routed clock tree arrives 2.30 to 2.34 ns late at the slow corner and 1.14
   to 1.36 ns at the fast corner. Input setup at the slow corner and input hold at the fast corner
