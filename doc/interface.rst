@@ -573,7 +573,9 @@ state is valid, being written (held by an import or a key generation), being zer
 ``ECDH`` and ``X25519``. No other operation reads a key record.
 
 The validator's lookup of the header slot is a claim that the key store grants or denies in one
-cycle, together with the test of the record:
+cycle, together with the test of the record. The key store registers the request first, so the
+test and the claim happen in the cycle after the request and the answer reaches the validator two
+cycles after it. Every rule below holds in the cycle of the test:
 
 - A user is granted on a valid record that no writer holds and no zeroization names, and is then
   counted. It stays counted until its completion record is written or sent to the overflow FIFO,
@@ -1239,7 +1241,9 @@ APB management registers
 All registers are 32 bits. Reserved bits read as zero and are ignored on write. An access to an
 address not listed, or to a partition or window beyond the build, completes with PSLVERR and no
 effect. A write to a read-only register is ignored and answers OKAY. PREADY is high in the access
-phase of every transfer, so each transfer takes two cycles.
+phase of every transfer, so each transfer takes two cycles. A read returns the register as it
+stands in the setup phase, except ``KEY_OWNER[s]``, which returns the slot's state in the access
+phase.
 
 .. list-table::
    :header-rows: 1

@@ -85,6 +85,7 @@ module tb_qmgr
   logic            [NP-1:0][        QUOTA_W-1:0] part_inflight;
   key_lookup_req_t                               key_lookup_req;
   key_lookup_t                                   key_lookup;
+  key_lookup_t                                   key_answer;  // the key store answers two cycles late
   key_use_t                                      key_release;
   key_use_t                                      key_done;
   logic            [CFG.num_key_slots-1:0]       key_quiet;
@@ -1096,39 +1097,41 @@ module tb_qmgr
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_lookup <= '0;
+      key_answer <= '0;
       zero_ready_roll <= 1'b0;
       key_zero_rsp <= '0;
       zero_wait = 0;
       write_held.delete();
       part_reset_q <= '0;
     end else begin
-      key_lookup <= '0;
+      key_lookup <= key_answer;
+      key_answer <= '0;
       if (key_lookup_req.valid) begin
         int owner;
         key_kind_e kind;
         bit held;
         owner = int'(key_lookup_req.slot) / KEY_SLOTS_PER_PART;
         kind  = stub_kind(int'(key_lookup_req.slot) % KEY_SLOTS_PER_PART);
-        key_lookup.owned  <= (owner == int'(key_lookup_req.part));
-        key_lookup.valid  <= (kind != KEY_KIND_NONE);
-        key_lookup.kind   <= kind;
-        key_lookup.length <= KEY_LEN_W'(stub_length(kind));
+        key_answer.owned  <= (owner == int'(key_lookup_req.part));
+        key_answer.valid  <= (kind != KEY_KIND_NONE);
+        key_answer.kind   <= kind;
+        key_answer.length <= KEY_LEN_W'(stub_length(kind));
         // The stub's records are never zeroized, and unless the stub keeps write claims, every
         // owned claim is granted.
         held = write_held.exists(int'(key_lookup_req.slot));
-        key_lookup.writing <= held;
+        key_answer.writing <= held;
         unique case (key_lookup_req.claim)
           KEY_CLAIM_USE, KEY_CLAIM_ZERO: begin
-            key_lookup.granted <= (owner == int'(key_lookup_req.part)) && kind != KEY_KIND_NONE
+            key_answer.granted <= (owner == int'(key_lookup_req.part)) && kind != KEY_KIND_NONE
                 && !held;
           end
           KEY_CLAIM_WRITE: begin
-            key_lookup.granted <= (owner == int'(key_lookup_req.part)) && !held;
+            key_answer.granted <= (owner == int'(key_lookup_req.part)) && !held;
             if (stub_holds && owner == int'(key_lookup_req.part) && !held) begin
               write_held[int'(key_lookup_req.slot)] = 1'b1;
             end
           end
-          default: key_lookup.granted <= 1'b0;
+          default: key_answer.granted <= 1'b0;
         endcase
         if (key_lookup_req.claim == KEY_CLAIM_USE && owner == int'(key_lookup_req.part)
             && kind != KEY_KIND_NONE && !held) begin
@@ -2278,6 +2281,41 @@ module tb_qmgr
       host_active[PB] = 1'b1;
       wait_cycles(2);
       $display("qmgr: reset beside a waiting zeroization done at cycle %0d", cycle);
+    end
+
+    // A partition reset in the cycle the key store tests a signature's header lookup. The
+    // validator is idle when the answer comes, and gives the granted claim back in that cycle.
+    begin
+      int unsigned tag;
+      bit given_back = 1'b0;
+      build_job(PB, OP_RSA_CRT_SIGN, 512, K_OK, 1'b0, tag);
+      ring_doorbell(PB);
+      for (int k = 0; k < 2000 && dut.u_validate.state_q != 3'd3; k++) @(negedge clk);
+      if (dut.u_validate.state_q != 3'd3) fail("signature never reached its header lookup");
+      @(posedge clk);
+      part_reset[PB] <= 1'b1;
+      reset_part = PB;
+      reset_cycle = cycle;
+      host_active[PB] = 1'b0;
+      foreach (jobs[t]) if (jobs[t].part == PB && !jobs[t].done) jobs[t].lost = 1'b1;
+      @(negedge clk);
+      if (dut.u_validate.state_q != 3'd4) begin
+        fail("reset not seen while the key store tests the lookup");
+      end
+      for (int k = 0; k < 3; k++) begin
+        @(negedge clk);
+        if (key_release.valid && key_release.claim == KEY_CLAIM_USE) given_back = 1'b1;
+      end
+      if (!given_back) fail("claim granted beside a partition reset not given back");
+      for (int k = 0; k < 2000 && !part_idle[PB]; k++) @(posedge clk);
+      if (!part_idle[PB]) fail("partition not idle after the reset");
+      setup_partition(PB);
+      wait_cycles(2);
+      part_reset[PB] <= 1'b0;
+      reset_part = -1;
+      wait_cycles(2);
+      host_active[PB] = 1'b1;
+      $display("qmgr: reset beside a header lookup done at cycle %0d", cycle);
     end
 
     // An import waits for a signature held on its record. The partition's later jobs are fetched,

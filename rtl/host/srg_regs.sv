@@ -222,7 +222,10 @@ module srg_regs
 
   // APB
   // Read data and the error answer are taken in the setup phase, where APB already holds the
-  // address and write data, so every access completes in its first access cycle.
+  // address and write data, so every access completes in its first access cycle. The key-owner
+  // table is the exception: its slot is registered in the setup phase and the table is read in
+  // the access phase, by reads and by the owner write's check, because its multiplexer does not
+  // fit behind the address decode.
   decode_t                                         address_decode;
   word_t                                           read_q;
   logic                                            error_q;
@@ -302,14 +305,34 @@ module srg_regs
           end
         end
       end
-      R_KEY_OWNER: begin
-        register_value[PART_ID_W-1:0] = owner_q[index].owner;
-        register_value[OWNER_ASSIGNED] = owner_q[index].assigned;
-        register_value[OWNER_VALID] = key_valid_i[index];
-        register_value[OWNER_BUSY] = change_q && change_slot_q == address_decode.index;
-      end
       default: register_value = '0;
     endcase
+  end
+
+  // KEY-OWNER ACCESS
+  logic     owner_read_q;
+  slot_id_t owner_slot_q;
+  word_t    owner_value;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_read_q <= 1'b0;
+      owner_slot_q <= '0;
+    end else if (psel_i && !penable_i) begin
+      owner_read_q <= !pwrite_i && address_decode.kind == R_KEY_OWNER;
+      owner_slot_q <= address_decode.index;
+    end
+  end
+
+  always_comb begin
+    automatic int unsigned slot = int'(owner_slot_q);
+    owner_value = '0;
+    if (owner_read_q) begin
+      owner_value[PART_ID_W-1:0] = owner_q[slot].owner;
+      owner_value[OWNER_ASSIGNED] = owner_q[slot].assigned;
+      owner_value[OWNER_VALID] = key_valid_i[slot];
+      owner_value[OWNER_BUSY] = change_q && change_slot_q == owner_slot_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,7 +388,7 @@ module srg_regs
     endcase
   end
 
-  assign prdata_o  = (access && !pwrite_i) ? read_q : '0;
+  assign prdata_o  = (access && !pwrite_i) ? (read_q | owner_value) : '0;
   assign pslverr_o = access && error_q;
 
   logic  write_ok;
@@ -559,21 +582,16 @@ module srg_regs
   // zeroized it and read it back, so the old key can never run under the new owner.
   logic       owner_write;
   key_owner_t owner_written;
-  key_owner_t owner_now_q;
+  key_owner_t owner_now;
 
   assign owner_write = write_ok && address_decode.kind == R_KEY_OWNER && pstrb_i[0];
   assign owner_written.assigned = pwdata_i[OWNER_ASSIGNED];
   assign owner_written.owner = pwdata_i[PART_ID_W-1:0];
 
-  // The addressed owner is read in the setup phase to keep the 512-way mux off the write path.
-  // No owner changes between the two phases, because a change in flight refuses owner writes.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_now_q <= '0;
-    end else if (psel_i && !penable_i) begin
-      owner_now_q <= owner_q[address_decode.index];
-    end
-  end
+  // The addressed owner is read in the access phase from the slot registered in the setup phase,
+  // to keep the 512-way mux off the path from the address. No owner changes between the two
+  // phases, because a change in flight refuses owner writes.
+  assign owner_now = owner_q[owner_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -585,16 +603,16 @@ module srg_regs
       change_old_q <= '0;
     end else begin
       if (owner_write) begin
-        if (!owner_now_q.assigned) begin
+        if (!owner_now.assigned) begin
           if (owner_written.assigned) begin
             owner_q[address_decode.index] <= owner_written;
           end
-        end else if (!owner_written.assigned || owner_written.owner != owner_now_q.owner) begin
+        end else if (!owner_written.assigned || owner_written.owner != owner_now.owner) begin
           change_q <= 1'b1;
           change_request_q <= 1'b1;
           change_slot_q <= address_decode.index;
           change_owner_q <= owner_written;
-          change_old_q <= owner_now_q.owner;
+          change_old_q <= owner_now.owner;
         end
       end
       if (change_request_q && owner_zero_ready_i) begin
