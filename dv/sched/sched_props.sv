@@ -149,16 +149,49 @@ module srg_sched_proof_props
 #(
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic [clog2_min1(CFG.num_partitions)-1:0] act_part,
-    input logic [clog2_min1(CFG.num_partitions)-1:0] rr_last,
-    input run_t [                 CFG.num_cores-1:0] run,
-    input crt_t [                 CFG.num_cores-1:0] record
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic       [clog2_min1(CFG.num_partitions)-1:0] act_part,
+    input logic       [clog2_min1(CFG.num_partitions)-1:0] rr_last,
+    input run_t       [                 CFG.num_cores-1:0] run,
+    input crt_t       [                 CFG.num_cores-1:0] record,
+    input logic       [                 CFG.num_cores-1:0] dispatch_valid_o,
+    input dispatch_t                                       dispatch_o,
+    input logic       [                 CFG.num_cores-1:0] core_done_valid_i,
+    input core_done_t [                 CFG.num_cores-1:0] core_done_i
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
   localparam int unsigned NumCores = CFG.num_cores;
+
+  function automatic cost_t legs_done(leg_e first, leg_e second);
+    return cost_t'(first == LEG_DONE) + cost_t'(second == LEG_DONE);
+  endfunction
+
+  // CRT RECORDS WITHIN THE PROOF'S BUDGET
+  // The proof's stub cores end each CRT half within half its job's cost, and this testbench also
+  // runs a second half of an odd cost one cycle longer. A record is checked while every half it
+  // has reported kept to that rule, with the budget taken at dispatch as the proof's cores take it.
+  cost_t [NumCores-1:0] budget_q;  // by core
+  logic  [NumCores-1:0] within_q;  // by record entry
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_q <= '0;
+      within_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (dispatch_valid_o[core]) budget_q[core] <= dispatch_o.job.cost >> 1;
+        if (core_done_valid_i[core] && run[core].valid && run[core].half != HALF_NONE
+            && core_done_i[core].used > budget_q[core]) begin
+          within_q[run[core].entry] <= 1'b0;
+        end
+      end
+      if (dispatch_valid_o != '0 && dispatch_o.half == HALF_FIRST) begin
+        within_q[dispatch_o.handover] <= 1'b1;
+      end
+    end
+  end
 
   rr_last_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rr_last) < NumParts);
@@ -185,6 +218,21 @@ module srg_sched_proof_props
       run[core].valid && run[core].half == HALF_SECOND
         |-> record[run[core].entry].valid && record[run[core].entry].second == LEG_RUNNING);
 
+    record_used_in_budget :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record[core].valid && within_q[core]
+        |-> record[core].used <= legs_done(
+        record[core].first, record[core].second
+    ) * (record[core].job.cost >> 1))
+    else $error("CRT record %0d used %0d cycles of its legs' budget", core, record[core].used);
+
+    record_in_budget_ended :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record[core].valid && within_q[core] && record[core].first == LEG_DONE
+        && record[core].second == LEG_DONE && $past(
+        record[core].second
+    ) != LEG_DONE);
+
     for (genvar other = core + 1; other < NumCores; other++) begin : g_pair
       leg_on_one_core :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -198,10 +246,14 @@ endmodule
 bind srg_sched srg_sched_proof_props #(
     .CFG(CFG)
 ) u_proof_props (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .act_part(act_part_q),
-    .rr_last (u_pick.rr_last_q),
-    .run     (run_q),
-    .record  (crt_q)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .act_part         (act_part_q),
+    .rr_last          (u_pick.rr_last_q),
+    .run              (run_q),
+    .record           (crt_q),
+    .dispatch_valid_o (dispatch_valid_o),
+    .dispatch_o       (dispatch_o),
+    .core_done_valid_i(core_done_valid_i),
+    .core_done_i      (core_done_i)
 );
