@@ -335,7 +335,9 @@ module srg_keystore_claim_props
     input logic                                                    from_owner_q,
     input logic                                                    grant_write,
     input logic                                                    grant_length_ok_q,
-    input logic            [CFG.num_partitions-1:0]                kg_quiet_o
+    input logic            [CFG.num_partitions-1:0]                kg_quiet_o,
+    input key_zero_req_t                                           job_zero_req_i,
+    input logic                                                    job_zero_ready_o
 );
 
   localparam int unsigned NumSlots = CFG.num_key_slots;
@@ -459,6 +461,30 @@ module srg_keystore_claim_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     has_record_q && !from_owner_q |-> record_q == zero_first_q);
 
+  // CLAIMED JOB ZEROIZATIONS
+  // The proof's queue manager offers only a record that a KEY_ZEROIZE has claimed, while this
+  // testbench also sends zeroizations without a claim. The engine's job run is checked when the
+  // shadow held the claim at the request's acceptance.
+  logic job_claimed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_claimed_q <= 1'b0;
+    end else if (job_zero_req_i.valid && job_zero_ready_o) begin
+      job_claimed_q <= pending_q[job_zero_req_i.first];
+    end
+  end
+
+  job_on_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    engine_state != 3'd0 && !from_owner_q && job_claimed_q |-> has_record_q)
+  else $error("zeroization of claimed record %0d runs without its record", zero_first_q);
+
+  claimed_job_zeroized :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) engine_state != 3'd0 && $past(
+      engine_state
+  ) == 3'd0 && !from_owner_q && job_claimed_q);
+
   grant_length_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_write |-> grant_length_ok_q);
 
@@ -515,5 +541,7 @@ bind srg_keystore srg_keystore_claim_props #(
     .from_owner_q     (from_owner_q),
     .grant_write      (grant_q && grant_claim_q == KEY_CLAIM_WRITE),
     .grant_length_ok_q(grant_length_ok_q),
-    .kg_quiet_o       (kg_quiet_o)
+    .kg_quiet_o       (kg_quiet_o),
+    .job_zero_req_i   (job_zero_req_i),
+    .job_zero_ready_o (job_zero_ready_o)
 );
