@@ -1115,6 +1115,91 @@ module tb_keystore;
     zero_model(header + 3, 1);
   endtask
 
+  // STUCK WORD
+  // A word that keeps a nonzero value of its own whatever is written to it, as the proof's RAM
+  // model can make any word. It is laid over the RAM array at every falling edge, which only the
+  // flop build of the RAM allows, so its test is left out of the build with the macro models.
+  logic        stuck_on = 1'b0;
+  int unsigned stuck_address = 0;
+  logic [63:0] stuck_value = '0;
+  logic        stuck_run_q;  // the running zeroization's range holds the stuck word
+
+`ifndef SRG_SRAM_MACROS
+  always @(negedge clk) begin
+    if (stuck_on) dut.u_ram.g_flops.memory[stuck_address] <= stuck_value;
+  end
+`endif
+
+  function automatic logic holds_stuck(key_zero_req_t request);
+    int unsigned slot = stuck_address / SLOT_WORDS;
+    return slot >= int'(request.first) && slot < int'(request.first) + int'(request.length);
+  endfunction
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stuck_run_q <= 1'b0;
+    end else if (owner_zero.valid && owner_zero_ready) begin
+      stuck_run_q <= stuck_on && holds_stuck(owner_zero);
+    end else if (job_zero.valid && job_zero_ready) begin
+      stuck_run_q <= stuck_on && holds_stuck(job_zero);
+    end
+  end
+
+  // Job zeroizations, claimed or not, and owner changes over a stuck word fail with the
+  // zeroization alarm, and the rest of their range reads back as zero.
+  task automatic test_stuck_word();
+    part_id_t part = part_id_t'(1 % PARTS);
+    slot_id_t first = 9'd360;
+    for (int run = 0; run < 16; run++) begin
+      key_zero_rsp_t response;
+      int unsigned cycles;
+      int length;
+      int stuck_slot;
+      logic from_owner;
+      logic [63:0] data;
+      logic error;
+      alarm_vec_t seen;
+      length = 1 + run % 3;
+      stuck_slot = int'(first) + (run / 3) % length;
+      from_owner = run % 4 == 3;
+      set_owner(first, length, 1'b1, part);
+      fill_record(SHARED, part, first, length, KEY_KIND_RSA);
+      stuck_address = address(slot_id_t'(stuck_slot), 3'(run));
+      stuck_value = {$urandom, $urandom} | 64'd1;
+      stuck_on = 1'b1;
+      if (from_owner) begin
+        zeroize(1'b1, part, slot_id_t'(stuck_slot), 1, response, cycles);
+      end else begin
+        logic granted;
+        // every other job zeroization is claimed first, as a KEY_ZEROIZE job claims its record
+        if (run % 2 == 0) begin
+          claim(KEY_CLAIM_ZERO, part, first, 0, granted);
+          check("zeroization claim over a stuck word", 64'(granted), 1);
+        end
+        zeroize(1'b0, part, first, length, response, cycles);
+      end
+      @(posedge clk);
+      #1;
+      seen = alarm;
+      stuck_on = 1'b0;
+      check("zeroization over a stuck word not ok", 64'(response.ok), 0);
+      check("zeroization over a stuck word not refused", 64'(response.refused), 0);
+      check("stuck word raises the zeroize alarm", 64'(seen[ALARM_ZEROIZE]), 64'(1 << part));
+      if (from_owner) begin
+        zero_model(slot_id_t'(stuck_slot), 1);
+        valid_model[first] = 1'b0;
+      end else begin
+        zero_model(first, length);
+      end
+      memory[stuck_address] = stuck_value;
+      for (int s = 0; s < length; s++) begin
+        for (int w = 0; w < SLOT_WORDS; w++) begin
+          issue(0, 1'b0, part, slot_id_t'(first + s), 3'(w), '0, data, error);
+        end
+      end
+    end
+  endtask
+
   // TESTS
   task automatic test_first_cycle_after_reset();
     logic [63:0] data;
@@ -1523,6 +1608,9 @@ module tb_keystore;
     test_zero_beside();
     test_owner_in_zeroized_record();
     test_owner_after_refused_writer();
+`ifndef SRG_SRAM_MACROS
+    test_stuck_word();
+`endif
     test_random(20000);
     test_reset_in_traffic(777);
     test_random(5000);
@@ -1542,5 +1630,16 @@ module tb_keystore;
     $error("keystore: timeout");
     $finish;
   end
+
+  // ASSERTIONS
+  stuck_word_fails :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    stuck_run_q && stuck_on && (job_zero_rsp.done || owner_zero_rsp.done)
+      |-> !job_zero_rsp.ok && !owner_zero_rsp.ok)
+  else $error("keystore: a zeroization over the stuck word %0d reported OK", stuck_address);
+
+  stuck_word_zeroized :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    stuck_run_q && stuck_on && (job_zero_rsp.done || owner_zero_rsp.done));
 
 endmodule
