@@ -550,7 +550,7 @@ module tb_qmgr
   int                 seen_blank   [NP]           [status_e];
   int                 records      [NP];
   int unsigned        tag_seq = 1;
-  int                 key_uses     [int];
+  int                 key_uses     [CFG.num_key_slots];  // key store stub's use counts
   int unsigned        record_cycle [int unsigned];  // cycle of each tag's record
   int unsigned        writers_staged = 0;
   bit                 keygen_run   [int unsigned];  // ECC generations handed to a core
@@ -1061,15 +1061,17 @@ module tb_qmgr
 
   // KEY STORE STUB
   // Partition p owns slots 32p to 32p+31 and holds a valid 512-bit RSA record at 32p and one
-  // ECC record of each curve at the offsets above.
-  int zero_wait = 0;
+  // ECC record of each curve at the offsets above. Its use counts, writer hold times and
+  // zeroization wait are registers, changed by nonblocking assignments as a key store's are, so
+  // the queue manager samples the inputs made from them before the edge that changes them.
+  int zero_wait_q = 0;
   bit stub_holds = 1'b0;  // a granted write claim holds its record until the writer ends
   bit write_held[int];  // by header slot
   logic [NP-1:0] part_reset_q;
   bit zero_blocked[int];  // partitions whose zeroizations the stub holds back, as records in use
   logic zero_ready_roll;
 
-  assign key_zero_ready = zero_ready_roll && zero_wait == 0
+  assign key_zero_ready = zero_ready_roll && zero_wait_q == 0
       && !(key_zero_req.valid && zero_blocked.exists(int'(key_zero_req.part)));
 
   function automatic key_kind_e stub_kind(int offset);
@@ -1098,10 +1100,14 @@ module tb_qmgr
       key_lookup <= '0;
       zero_ready_roll <= 1'b0;
       key_zero_rsp <= '0;
-      zero_wait = 0;
+      zero_wait_q <= 0;
+      key_uses <= '{default: 0};
       write_held.delete();
       part_reset_q <= '0;
     end else begin
+      int use_change[int];  // net change of each slot's count at this edge
+      int zero_wait;
+      use_change.delete();
       key_lookup <= '0;
       if (key_lookup_req.valid) begin
         int owner;
@@ -1132,13 +1138,18 @@ module tb_qmgr
         endcase
         if (key_lookup_req.claim == KEY_CLAIM_USE && owner == int'(key_lookup_req.part)
             && kind != KEY_KIND_NONE && !held) begin
-          key_uses[int'(key_lookup_req.slot)]++;
+          use_change[int'(key_lookup_req.slot)] = 1;
         end
       end
       if (key_release.valid && key_release.claim == KEY_CLAIM_USE) begin
-        key_uses[int'(key_release.slot)]--;
+        use_change[int'(key_release.slot)] = (use_change.exists(int'(key_release.slot)) ?
+                                              use_change[int'(key_release.slot)] : 0) - 1;
       end
-      if (key_done.valid && key_done.claim == KEY_CLAIM_USE) key_uses[int'(key_done.slot)]--;
+      if (key_done.valid && key_done.claim == KEY_CLAIM_USE) begin
+        use_change[int'(key_done.slot)] = (use_change.exists(int'(key_done.slot)) ?
+                                           use_change[int'(key_done.slot)] : 0) - 1;
+      end
+      foreach (use_change[slot]) key_uses[slot] <= key_uses[slot] + use_change[slot];
       if (key_release.valid && key_release.claim == KEY_CLAIM_WRITE) begin
         write_held.delete(int'(key_release.slot));
       end
@@ -1151,7 +1162,7 @@ module tb_qmgr
         if (part_reset_q[p] && !part_reset[p]) begin
           for (int slot = p * KEY_SLOTS_PER_PART; slot < (p + 1) * KEY_SLOTS_PER_PART; slot++) begin
             write_held.delete(slot);
-            key_uses.delete(slot);
+            key_uses[slot] <= 0;
           end
         end
       end
@@ -1159,6 +1170,7 @@ module tb_qmgr
 
       key_zero_rsp   <= '0;
       zero_ready_roll <= ($urandom % 2) == 0;
+      zero_wait = zero_wait_q;
       if (key_zero_req.valid && key_zero_ready) begin
         if (key_zero_req.length != KEY_LEN_W'(RSA512_RECORD)) fail("zeroize length");
         zero_wait = 20 + ($urandom % 20);
@@ -1167,26 +1179,29 @@ module tb_qmgr
         zero_wait--;
         if (zero_wait == 0) key_zero_rsp <= '{done: 1'b1, ok: 1'b1, refused: 1'b0};
       end
+      zero_wait_q <= zero_wait;
     end
   end
 
   // RECORD WRITERS
   // After a write claim the stub keeps the record in use for a while, as earlier users would.
   // The writer must not be staged before that ends.
-  int unsigned writer_busy[int];  // cycles left, by slot
+  int unsigned writer_busy[CFG.num_key_slots];  // cycles left
   int          writer_slot[int];  // by partition and job, once validated
   int          claim_slot[int];  // by partition, between the claim and the validation's end
   int unsigned validated_tag[int];  // by partition and job
   bit          writer_hold = 1'b1;  // write claims find earlier users
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      foreach (writer_busy[slot]) begin
-        if (writer_busy[slot] != 0) writer_busy[slot]--;
+    if (!rst_n) begin
+      writer_busy <= '{default: 0};
+    end else begin
+      for (int slot = 0; slot < CFG.num_key_slots; slot++) begin
+        if (writer_busy[slot] != 0) writer_busy[slot] <= writer_busy[slot] - 1;
       end
       if (key_lookup_req.valid && key_lookup_req.claim == KEY_CLAIM_WRITE) begin
         claim_slot[int'(key_lookup_req.part)] = int'(key_lookup_req.slot);
-        writer_busy[int'(key_lookup_req.slot)] = writer_hold ? 20 + $urandom_range(200) : 0;
+        writer_busy[int'(key_lookup_req.slot)] <= writer_hold ? 20 + $urandom_range(200) : 0;
       end
       if (dut.check_done.valid) begin
         validated_tag[int'(dut.check_done.part)*16+int'(dut.check_done.job)] = dut.rec.tag;
@@ -1273,12 +1288,11 @@ module tb_qmgr
     end
   end
 
-  // The slots are counted through rather than walked with foreach, because Verilator orders the
-  // iterator of a foreach over an associative array as a loop in combinational logic.
+  // QUIET INPUT
+  // Made from the stub's registers alone, as a key store makes it from its use counts.
   always_comb begin
     for (int slot = 0; slot < CFG.num_key_slots; slot++) begin
-      key_quiet[slot] = !(key_uses.exists(slot) && key_uses[slot] != 0)
-          && !(writer_busy.exists(slot) && writer_busy[slot] != 0);
+      key_quiet[slot] = key_uses[slot] == 0 && writer_busy[slot] == 0;
     end
   end
 
@@ -1742,8 +1756,6 @@ module tb_qmgr
     result_owner.delete();
     data_pending.delete();
     write_owner.delete();
-    key_uses.delete();
-    writer_busy.delete();
     writer_slot.delete();
     claim_slot.delete();
     validated_tag.delete();
