@@ -838,3 +838,211 @@ bind srg_qmgr srg_qmgr_proof_props #(
     .beat_fetched(u_writer.u_burst.fetch_q),
     .last_loaded(u_writer.u_burst.w_last_q)
 );
+
+// Invariants of the window proof, checked while the testbench keeps its rule: one partition's
+// ring enabled, every quota one, and windows and ring settings held.
+module srg_qmgr_window_props
+  import srg_pkg::*;
+  import srg_qmgr_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic rule_i,
+    input part_id_t active_i,
+    input window_t [CFG.num_partitions-1:0][CFG.num_windows-1:0] windows_i,
+    input part_cfg_t [CFG.num_partitions-1:0] part_cfg_i,
+    input ring_cfg_t [CFG.num_partitions-1:0] ring_cfg_i,
+    input job_state_e [CFG.num_partitions-1:0][JOB_SLOTS-1:0] state_q,
+    input logic m_axi_awvalid_o,
+    input logic m_axi_awready_i,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    input logic [7:0] m_axi_awlen_o,
+    input logic m_axi_bvalid_i,
+    input logic m_axi_bready_o,
+    input logic m_axi_arvalid_o,
+    input logic m_axi_arready_i,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    input logic [7:0] m_axi_arlen_o,
+    input logic fetch_valid,
+    input part_id_t fetch_part,
+    input logic [1:0] stage_state,
+    input part_id_t stage_part,
+    input logic [3:0] entry_valid,
+    input part_id_t [3:0] entry_part,
+    input srg_qmgr_writer_pkg::writer_cmd_t [1:0] command,
+    input logic [1:0] command_count,
+    input logic [1:0] engine_state,
+    input srg_qmgr_writer_pkg::writer_cmd_t engine_command,
+    input logic [2:0] response_count
+);
+
+  localparam int unsigned NumParts = CFG.num_partitions;
+  localparam int unsigned NumWindows = CFG.num_windows;
+
+  function automatic logic in_active_window(axi_addr_t first, logic [7:0] len, logic write);
+    axi_addr_t last;
+    logic      allowed;
+    last    = first + ((axi_addr_t'(len) + 1'b1) << 3) - 1'b1;
+    allowed = 1'b0;
+    for (int w = 0; w < NumWindows; w++) begin
+      if (first >= windows_i[active_i][w].base && last <= windows_i[active_i][w].limit
+          && last >= first
+          && (write ? windows_i[active_i][w].write : windows_i[active_i][w].read)) begin
+        allowed = 1'b1;
+      end
+    end
+    return allowed;
+  endfunction
+
+  // RULE
+  // The testbench raises the rule only once every job has ended, so the burst counts start
+  // from zero with it.
+  logic             aw_fire;
+  logic      [15:0] aw_count_q;
+  logic      [15:0] b_count_q;
+  logic             settings_kept;
+  logic             others_free;
+  ring_cfg_t        active_ring;
+
+  assign active_ring = ring_cfg_i[active_i];
+
+  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_count_q <= '0;
+      b_count_q  <= '0;
+    end else if (!rule_i) begin
+      aw_count_q <= '0;
+      b_count_q  <= '0;
+    end else begin
+      aw_count_q <= aw_count_q + 16'(aw_fire);
+      b_count_q  <= b_count_q + 16'(m_axi_bvalid_i && m_axi_bready_o);
+    end
+  end
+
+  always_comb begin
+    settings_kept = 1'b1;
+    others_free   = 1'b1;
+    for (int p = 0; p < NumParts; p++) begin
+      if (part_cfg_i[p].quota != QUOTA_W'(1)) settings_kept = 1'b0;
+      if (part_id_t'(p) != active_i && ring_cfg_i[p].enable) settings_kept = 1'b0;
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        if (part_id_t'(p) != active_i && state_q[p][j] != JOB_FREE) others_free = 1'b0;
+      end
+    end
+  end
+
+  // PROPERTIES
+  rule_settings :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_i |-> settings_kept)
+  else $error("window rule raised beside another ring or a quota above one");
+
+  rule_settings_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rule_i && $past(
+      rule_i
+  ) |-> $stable(
+      windows_i
+  ) && $stable(
+      active_i
+  ) && $stable(
+      active_ring.sq_base
+  ) && $stable(
+      active_ring.sq_log2
+  ) && $stable(
+      active_ring.cq_base
+  ) && $stable(
+      active_ring.cq_log2
+  ))
+  else $error("windows or ring settings moved under the window rule");
+
+  idle_partition_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i) others_free)
+  else $error("a partition other than %0d holds a job under the window rule", active_i);
+
+  fetch_on_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    fetch_valid |-> fetch_part == active_i);
+
+  stage_on_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    stage_state != 2'd0 |-> stage_part == active_i);
+
+  one_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i) $countones(entry_valid) <= 1);
+
+  for (genvar i = 0; i < 4; i++) begin : g_entry
+    entry_on_active :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+      entry_valid[i] |-> entry_part[i] == active_i);
+  end
+
+  command_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    (command_count < 2'd1 || in_active_window(
+      command[0].addr, command[0].len, 1'b1
+  )) && (command_count < 2'd2 || in_active_window(
+      command[1].addr, command[1].len, 1'b1
+  )));
+
+  engine_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    engine_state != 2'd0 |-> in_active_window(
+      engine_command.addr, engine_command.len, 1'b1
+  ));
+
+  record_queued_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    (command_count < 2'd1 || !command[0].cpl || (engine_state == 2'd0 && response_count == '0))
+      && (command_count < 2'd2 || !command[1].cpl));
+
+  record_address_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    engine_state == 2'd1 && engine_command.cpl |-> response_count == '0);
+
+  ar_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    m_axi_arvalid_o |-> in_active_window(
+      m_axi_araddr_o, m_axi_arlen_o, 1'b0
+  ))
+  else $error("read burst at %h outside partition %0d's windows", m_axi_araddr_o, active_i);
+
+  aw_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    m_axi_awvalid_o |-> in_active_window(
+      m_axi_awaddr_o, m_axi_awlen_o, 1'b1
+  ))
+  else $error("write burst at %h outside partition %0d's windows", m_axi_awaddr_o, active_i);
+
+  record_after_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rule_i)
+    aw_fire && engine_command.cpl |-> b_count_q == aw_count_q)
+  else $error("completion record issued before every data burst had its response");
+
+  // Bursts checked under the rule, for the testbench's report.
+  int unsigned reads_checked;
+  int unsigned writes_checked;
+  int unsigned records_checked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_checked   <= 0;
+      writes_checked  <= 0;
+      records_checked <= 0;
+    end else if (rule_i) begin
+      reads_checked   <= reads_checked + 32'(m_axi_arvalid_o && m_axi_arready_i);
+      writes_checked  <= writes_checked + 32'(aw_fire && !engine_command.cpl);
+      records_checked <= records_checked + 32'(aw_fire && engine_command.cpl);
+    end
+  end
+
+  // COVER POINTS
+  record_under_window_rule :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !rule_i) aw_fire && engine_command.cpl);
+
+  data_under_window_rule :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !rule_i) aw_fire && !engine_command.cpl);
+
+endmodule

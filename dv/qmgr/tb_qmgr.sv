@@ -224,6 +224,56 @@ module tb_qmgr
       .m_axi_rlast_i       (rlast)
   );
 
+  // WINDOW RULE
+  // The window proof's environment: one partition's ring enabled, every quota one, and windows
+  // and ring settings held. Its invariants are checked while a scenario below keeps that rule.
+  logic     window_rule = 1'b0;
+  part_id_t window_part = '0;
+
+  srg_qmgr_window_props #(
+      .CFG(CFG)
+  ) u_window_props (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rule_i         (window_rule),
+      .active_i       (window_part),
+      .windows_i      (windows),
+      .part_cfg_i     (part_cfg),
+      .ring_cfg_i     (ring_cfg),
+      .state_q        (dut.state_q),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .fetch_valid    (dut.u_fetch.fetch_valid_q),
+      .fetch_part     (dut.u_fetch.fetch_part_q),
+      .stage_state    (dut.u_stage.state_q),
+      .stage_part     (dut.u_stage.part_q),
+      .entry_valid    ({
+        dut.u_writer.entry_q[3].valid,
+        dut.u_writer.entry_q[2].valid,
+        dut.u_writer.entry_q[1].valid,
+        dut.u_writer.entry_q[0].valid
+      }),
+      .entry_part     ({
+        dut.u_writer.entry_q[3].part,
+        dut.u_writer.entry_q[2].part,
+        dut.u_writer.entry_q[1].part,
+        dut.u_writer.entry_q[0].part
+      }),
+      .command        (dut.u_writer.u_burst.cmd_q),
+      .command_count  (dut.u_writer.u_burst.cmd_count_q),
+      .engine_state   (dut.u_writer.u_burst.engine_q),
+      .engine_command (dut.u_writer.u_burst.cur_q),
+      .response_count (dut.u_writer.u_burst.bcount_q)
+  );
+
   // FRAME
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) frame_phase <= '0;
@@ -2521,6 +2571,73 @@ module tb_qmgr
       watch_base  = '1;
       watch_limit = '0;
       $display("qmgr: window moved after validation done at cycle %0d", cycle);
+    end
+
+    // One partition at a quota of one, every other ring disabled and the windows held, as the
+    // window proof's environment keeps them. A mix of jobs and errors runs under its invariants,
+    // while work waits on a disabled ring until the rule ends.
+    begin
+      bit enabled[NP];
+      part_cfg_t settings[NP];
+      bit busy;
+      int unsigned start;
+      ring_idx_t waiting_head;
+      wait_all_done(20000);
+      for (int p = 0; p < NP; p++) begin
+        enabled[p] = ring_enable[p];
+        settings[p] = part_cfg[p];
+        if (p != PA) ring_enable[p] = 1'b0;
+        part_cfg[p] <= '{weight: 8'd1, quota: 4'd1};
+      end
+      start = cycle;
+      do begin
+        @(posedge clk);
+        busy = 1'b0;
+        for (int p = 0; p < NP; p++) begin
+          if (part_inflight[p] != '0 || ovf_count[p] != '0) busy = 1'b1;
+          for (int j = 0; j < 8; j++) if (dut.state_q[p][j] != srg_qmgr_pkg::JOB_FREE) busy = 1'b1;
+        end
+      end while (busy && cycle - start < 20000);
+      if (busy) fail("partitions still busy before the window rule");
+      wait_cycles(4);
+      window_part = part_id_t'(PA);
+      window_rule = 1'b1;
+      waiting_head = ring_state[PB].sq_head;
+      submit(PB, OP_RSA_MODEXP, 512, K_OK);
+      submit(PB, OP_RSA_CRT_SIGN, 512, K_OK);
+      ring_doorbell(PB);
+      for (int round = 0; round < 2; round++) begin
+        submit(PA, OP_RSA_MODEXP, 512, K_OK);
+        submit(PA, OP_RSA_CRT_SIGN, 512, K_OK, round == 1);
+        submit(PA, OP_RSA_MR_ROUND, 512, K_OK);
+        submit(PA, OP_RSA_MODEXP, 512, K_WINDOW);
+        submit(PA, OP_RSA_MODEXP, 1024, K_OK);
+        submit(PA, OP_RSA_MR_ROUND, 512, K_READ_ERROR);
+        submit(PA, OP_RSA_CRT_SIGN, 512, K_WRITE_ERROR);
+        submit(PA, OP_RSA_MODEXP, 512, K_BAD_OPCODE);
+        submit(PA, OP_KEY_ZEROIZE, 0, K_OK);
+        submit_ecc(PA, OP_ECDSA_SIGN, CURVE_P256, K_OK, round == 1);
+        submit_ecc(PA, OP_ECDSA_VERIFY, CURVE_P256, K_OK);
+        submit(PA, OP_RSA_MODEXP, int'(CFG.max_operand_bits), K_OK, round == 0);
+        ring_doorbell(PA);
+        start = cycle;
+        do begin
+          @(posedge clk);
+          busy = 1'b0;
+          foreach (jobs[t]) if (jobs[t].part == PA && !jobs[t].done && !jobs[t].lost) busy = 1'b1;
+        end while (busy && cycle - start < 100000);
+        if (busy) fail("jobs under the window rule did not complete");
+      end
+      if (ring_state[PB].sq_head != waiting_head) fail("a disabled ring was fetched");
+      window_rule = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        ring_enable[p] = enabled[p];
+        part_cfg[p] <= settings[p];
+      end
+      wait_all_done(20000);
+      $display("qmgr: window rule held to cycle %0d, %0d reads, %0d writes, %0d records checked",
+               cycle, u_window_props.reads_checked, u_window_props.writes_checked,
+               u_window_props.records_checked);
     end
 
     // FINAL CHECKS
