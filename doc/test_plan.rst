@@ -311,19 +311,34 @@ there the checker counts a sub-job of a handed request as a cover point
 
 The checkers also carry the invariants of the inductions that hold on the unit's own registers
 (``srg_qmgr_proof_props``, ``srg_sched_proof_props``), and the key store's checker keeps a
-shadow of the record claims as the ``claim`` task does (``srg_keystore_claim_props``). An
-invariant that rests on a rule of a harness is not mirrored, because the unit testbenches break
-that rule on purpose or the rule does not apply to them:
+shadow of the record claims as the ``claim`` task does (``srg_keystore_claim_props``). A property
+that rests on a rule of a harness is checked only while the testbench keeps that rule, because
+the unit testbenches break it elsewhere on purpose. Each has a cover point that counts the cases
+checked:
 
-- The scheduler's stub-core budgets and the used cycles of a CRT record, because in the
-  scheduler's testbench a CRT record gathers more than half its cost from one reported half,
-  which the harness's stub cores never do, and the harness's limits on job fields.
-- The key store's rule that the engine works on a claimed record, because its testbench sends
-  zeroizations without a claim, and the stuck word of the ``zero`` task, which simulation does
-  not model. A zeroization's result is checked through later reads of the range instead.
-- The ``window`` task's invariants for one active partition at quota one, and its check of
-  queued write commands against the windows, because the testbench moves windows while bursts
-  wait.
+- The scheduler's ``record_used_in_budget`` is checked on a CRT record while each half it has
+  reported used at most half the job's cost, the budget that the harness's stub cores are given
+  at dispatch. The testbench runs the second half of an odd cost one cycle longer, so those
+  records are left out (cover ``record_in_budget_ended``). The stub-core budgets themselves and
+  the harness's limits on job fields are not mirrored.
+- The key store's ``job_on_record`` is checked on a job zeroization whose record held a
+  ``KEY_ZEROIZE`` claim in the shadow when the engine took the request, because the harness's
+  queue manager offers only such records and the testbench also sends zeroizations without a
+  claim (cover ``claimed_job_zeroized``).
+- The stuck word of the ``zero`` task is modelled by the key store's testbench in a test of its
+  own, which lays a nonzero value over one word of the RAM at every falling edge while 16 job
+  and owner-change zeroizations run over it. ``stuck_word_fails`` requires each of them to
+  fail (cover ``stuck_word_zeroized``). The model reaches the RAM's flop array only, so the
+  build with the macro models leaves that test out.
+- The ``window`` task's invariants hold with one partition's ring enabled, every quota one and
+  the windows and ring settings held. The queue manager's testbench keeps that rule in a
+  scenario of its own at the end of its run, where one partition runs a mix of jobs and errors
+  with no import or generation, and raises a flag for that time. ``srg_qmgr_window_props``
+  (``dv/qmgr/qmgr_props.sv``, placed in the testbench) checks the invariants and every burst
+  against the active partition's windows while the flag is raised, and checks that the settings
+  keep the rule whenever it is (covers ``record_under_window_rule`` and
+  ``data_under_window_rule``). The other scenarios move windows while bursts wait, so there a
+  burst is checked against the windows in its first cycle only.
 
 .. list-table::
    :header-rows: 1

@@ -200,11 +200,6 @@ cycles (`make test-divstep`).
   cores and three partitions with a model of the key generator, and they rely on a
   key-generation request having no entropy words (`doc/test_plan.rst`). The key store's
   zeroization proof is bounded to depth 40 with the frame phase left free.
-- Four proved properties have no concurrent twin in simulation (`doc/test_plan.rst`, Formal
-  proofs): the scheduler's `record_used_in_budget` (the unit testbench reports more than half a CRT
-  record's cost from one half, which the proof's cores never do), the key store's `job_on_record`
-  (its testbench sends zeroizations without a claim), the window task's one-active-partition and
-  quota invariants (the testbench moves windows while bursts wait), and the stuck-word check.
 - The transaction-level model predicts the keys of a generation only from chosen key-generation
   entropy (`kg_stream_*`, `kg_long_*`). Generations from random entropy are checked through their
   use, with signatures verified by libcrypto against the returned public part, because which
@@ -240,12 +235,6 @@ cycles (`make test-divstep`).
 - A `KEY_ZEROIZE` validated before its partition's reset still runs after the reset, with no
   completion, and its job entry is not given to a new descriptor until then, so the partition has
   one job fewer than its quota for that time (`doc/interface.rst`, Partition reset).
-- The key store stub of the queue manager's testbench changes its busy counters by blocking
-  assignments at the clock edge and drives `key_quiet_i` from them through combinational logic,
-  so whether the DUT samples a counter before or after its decrement depends on the order in
-  which the simulator runs the processes. One further `always` block in the testbench made the
-  check of a writer's staging fail at cycle 14,322 of the layout and minimum builds (`make
-  test-qmgr`), with no change to the RTL. The stub has not been changed, so the race remains.
 - The queue manager offers one waiting `KEY_ZEROIZE` to the key store per cycle and moves on when
   it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
   zeroization before the engine takes it.
