@@ -333,7 +333,8 @@ checked:
 - The ``window`` task's invariants hold with one partition's ring enabled, every quota one and
   the windows and ring settings held. The queue manager's testbench keeps that rule in a
   scenario of its own at the end of its run, where one partition runs a mix of jobs and errors
-  with no import or generation, and raises a flag for that time. ``srg_qmgr_window_props``
+  with no import or generation while a disabled ring holds two descriptors, and raises a flag for
+  that time. ``srg_qmgr_window_props``
   (``dv/qmgr/qmgr_props.sv``, placed in the testbench) checks the invariants and every burst
   against the active partition's windows while the flag is raised, and checks that the settings
   keep the rule whenever it is (covers ``record_under_window_rule`` and
