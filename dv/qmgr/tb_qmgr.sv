@@ -225,6 +225,56 @@ module tb_qmgr
       .m_axi_rlast_i       (rlast)
   );
 
+  // WINDOW RULE
+  // The window proof's environment: one partition's ring enabled, every quota one, and windows
+  // and ring settings held. Its invariants are checked while a scenario below keeps that rule.
+  logic     window_rule = 1'b0;
+  part_id_t window_part = '0;
+
+  srg_qmgr_window_props #(
+      .CFG(CFG)
+  ) u_window_props (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rule_i         (window_rule),
+      .active_i       (window_part),
+      .windows_i      (windows),
+      .part_cfg_i     (part_cfg),
+      .ring_cfg_i     (ring_cfg),
+      .state_q        (dut.state_q),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .fetch_valid    (dut.u_fetch.fetch_valid_q),
+      .fetch_part     (dut.u_fetch.fetch_part_q),
+      .stage_state    (dut.u_stage.state_q),
+      .stage_part     (dut.u_stage.part_q),
+      .entry_valid    ({
+        dut.u_writer.entry_q[3].valid,
+        dut.u_writer.entry_q[2].valid,
+        dut.u_writer.entry_q[1].valid,
+        dut.u_writer.entry_q[0].valid
+      }),
+      .entry_part     ({
+        dut.u_writer.entry_q[3].part,
+        dut.u_writer.entry_q[2].part,
+        dut.u_writer.entry_q[1].part,
+        dut.u_writer.entry_q[0].part
+      }),
+      .command        (dut.u_writer.u_burst.cmd_q),
+      .command_count  (dut.u_writer.u_burst.cmd_count_q),
+      .engine_state   (dut.u_writer.u_burst.engine_q),
+      .engine_command (dut.u_writer.u_burst.cur_q),
+      .response_count (dut.u_writer.u_burst.bcount_q)
+  );
+
   // FRAME
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) frame_phase <= '0;
@@ -551,7 +601,7 @@ module tb_qmgr
   int                 seen_blank   [NP]           [status_e];
   int                 records      [NP];
   int unsigned        tag_seq = 1;
-  int                 key_uses     [int];
+  int                 key_uses     [CFG.num_key_slots];  // key store stub's use counts
   int unsigned        record_cycle [int unsigned];  // cycle of each tag's record
   int unsigned        writers_staged = 0;
   bit                 keygen_run   [int unsigned];  // ECC generations handed to a core
@@ -1062,15 +1112,17 @@ module tb_qmgr
 
   // KEY STORE STUB
   // Partition p owns slots 32p to 32p+31 and holds a valid 512-bit RSA record at 32p and one
-  // ECC record of each curve at the offsets above.
-  int zero_wait = 0;
+  // ECC record of each curve at the offsets above. Its use counts, writer hold times and
+  // zeroization wait are registers, changed by nonblocking assignments as a key store's are, so
+  // the queue manager samples the inputs made from them before the edge that changes them.
+  int zero_wait_q = 0;
   bit stub_holds = 1'b0;  // a granted write claim holds its record until the writer ends
   bit write_held[int];  // by header slot
   logic [NP-1:0] part_reset_q;
   bit zero_blocked[int];  // partitions whose zeroizations the stub holds back, as records in use
   logic zero_ready_roll;
 
-  assign key_zero_ready = zero_ready_roll && zero_wait == 0
+  assign key_zero_ready = zero_ready_roll && zero_wait_q == 0
       && !(key_zero_req.valid && zero_blocked.exists(int'(key_zero_req.part)));
 
   function automatic key_kind_e stub_kind(int offset);
@@ -1100,10 +1152,14 @@ module tb_qmgr
       key_answer <= '0;
       zero_ready_roll <= 1'b0;
       key_zero_rsp <= '0;
-      zero_wait = 0;
+      zero_wait_q <= 0;
+      key_uses <= '{default: 0};
       write_held.delete();
       part_reset_q <= '0;
     end else begin
+      int use_change[int];  // net change of each slot's count at this edge
+      int zero_wait;
+      use_change.delete();
       key_lookup <= key_answer;
       key_answer <= '0;
       if (key_lookup_req.valid) begin
@@ -1135,13 +1191,18 @@ module tb_qmgr
         endcase
         if (key_lookup_req.claim == KEY_CLAIM_USE && owner == int'(key_lookup_req.part)
             && kind != KEY_KIND_NONE && !held) begin
-          key_uses[int'(key_lookup_req.slot)]++;
+          use_change[int'(key_lookup_req.slot)] = 1;
         end
       end
       if (key_release.valid && key_release.claim == KEY_CLAIM_USE) begin
-        key_uses[int'(key_release.slot)]--;
+        use_change[int'(key_release.slot)] = (use_change.exists(int'(key_release.slot)) ?
+                                              use_change[int'(key_release.slot)] : 0) - 1;
       end
-      if (key_done.valid && key_done.claim == KEY_CLAIM_USE) key_uses[int'(key_done.slot)]--;
+      if (key_done.valid && key_done.claim == KEY_CLAIM_USE) begin
+        use_change[int'(key_done.slot)] = (use_change.exists(int'(key_done.slot)) ?
+                                           use_change[int'(key_done.slot)] : 0) - 1;
+      end
+      foreach (use_change[slot]) key_uses[slot] <= key_uses[slot] + use_change[slot];
       if (key_release.valid && key_release.claim == KEY_CLAIM_WRITE) begin
         write_held.delete(int'(key_release.slot));
       end
@@ -1154,7 +1215,7 @@ module tb_qmgr
         if (part_reset_q[p] && !part_reset[p]) begin
           for (int slot = p * KEY_SLOTS_PER_PART; slot < (p + 1) * KEY_SLOTS_PER_PART; slot++) begin
             write_held.delete(slot);
-            key_uses.delete(slot);
+            key_uses[slot] <= 0;
           end
         end
       end
@@ -1162,6 +1223,7 @@ module tb_qmgr
 
       key_zero_rsp   <= '0;
       zero_ready_roll <= ($urandom % 2) == 0;
+      zero_wait = zero_wait_q;
       if (key_zero_req.valid && key_zero_ready) begin
         if (key_zero_req.length != KEY_LEN_W'(RSA512_RECORD)) fail("zeroize length");
         zero_wait = 20 + ($urandom % 20);
@@ -1170,26 +1232,29 @@ module tb_qmgr
         zero_wait--;
         if (zero_wait == 0) key_zero_rsp <= '{done: 1'b1, ok: 1'b1, refused: 1'b0};
       end
+      zero_wait_q <= zero_wait;
     end
   end
 
   // RECORD WRITERS
   // After a write claim the stub keeps the record in use for a while, as earlier users would.
   // The writer must not be staged before that ends.
-  int unsigned writer_busy[int];  // cycles left, by slot
+  int unsigned writer_busy[CFG.num_key_slots];  // cycles left
   int          writer_slot[int];  // by partition and job, once validated
   int          claim_slot[int];  // by partition, between the claim and the validation's end
   int unsigned validated_tag[int];  // by partition and job
   bit          writer_hold = 1'b1;  // write claims find earlier users
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      foreach (writer_busy[slot]) begin
-        if (writer_busy[slot] != 0) writer_busy[slot]--;
+    if (!rst_n) begin
+      writer_busy <= '{default: 0};
+    end else begin
+      for (int slot = 0; slot < CFG.num_key_slots; slot++) begin
+        if (writer_busy[slot] != 0) writer_busy[slot] <= writer_busy[slot] - 1;
       end
       if (key_lookup_req.valid && key_lookup_req.claim == KEY_CLAIM_WRITE) begin
         claim_slot[int'(key_lookup_req.part)] = int'(key_lookup_req.slot);
-        writer_busy[int'(key_lookup_req.slot)] = writer_hold ? 20 + $urandom_range(200) : 0;
+        writer_busy[int'(key_lookup_req.slot)] <= writer_hold ? 20 + $urandom_range(200) : 0;
       end
       if (dut.check_done.valid) begin
         validated_tag[int'(dut.check_done.part)*16+int'(dut.check_done.job)] = dut.rec.tag;
@@ -1276,12 +1341,11 @@ module tb_qmgr
     end
   end
 
-  // The slots are counted through rather than walked with foreach, because Verilator orders the
-  // iterator of a foreach over an associative array as a loop in combinational logic.
+  // QUIET INPUT
+  // Made from the stub's registers alone, as a key store makes it from its use counts.
   always_comb begin
     for (int slot = 0; slot < CFG.num_key_slots; slot++) begin
-      key_quiet[slot] = !(key_uses.exists(slot) && key_uses[slot] != 0)
-          && !(writer_busy.exists(slot) && writer_busy[slot] != 0);
+      key_quiet[slot] = key_uses[slot] == 0 && writer_busy[slot] == 0;
     end
   end
 
@@ -1745,8 +1809,6 @@ module tb_qmgr
     result_owner.delete();
     data_pending.delete();
     write_owner.delete();
-    key_uses.delete();
-    writer_busy.delete();
     writer_slot.delete();
     claim_slot.delete();
     validated_tag.delete();
@@ -2547,6 +2609,73 @@ module tb_qmgr
       watch_base  = '1;
       watch_limit = '0;
       $display("qmgr: window moved after validation done at cycle %0d", cycle);
+    end
+
+    // One partition at a quota of one, every other ring disabled and the windows held, as the
+    // window proof's environment keeps them. A mix of jobs and errors runs under its invariants,
+    // while work waits on a disabled ring until the rule ends.
+    begin
+      bit enabled[NP];
+      part_cfg_t settings[NP];
+      bit busy;
+      int unsigned start;
+      ring_idx_t waiting_head;
+      wait_all_done(20000);
+      for (int p = 0; p < NP; p++) begin
+        enabled[p] = ring_enable[p];
+        settings[p] = part_cfg[p];
+        if (p != PA) ring_enable[p] = 1'b0;
+        part_cfg[p] <= '{weight: 8'd1, quota: 4'd1};
+      end
+      start = cycle;
+      do begin
+        @(posedge clk);
+        busy = 1'b0;
+        for (int p = 0; p < NP; p++) begin
+          if (part_inflight[p] != '0 || ovf_count[p] != '0) busy = 1'b1;
+          for (int j = 0; j < 8; j++) if (dut.state_q[p][j] != srg_qmgr_pkg::JOB_FREE) busy = 1'b1;
+        end
+      end while (busy && cycle - start < 20000);
+      if (busy) fail("partitions still busy before the window rule");
+      wait_cycles(4);
+      window_part = part_id_t'(PA);
+      window_rule = 1'b1;
+      waiting_head = ring_state[PB].sq_head;
+      submit(PB, OP_RSA_MODEXP, 512, K_OK);
+      submit(PB, OP_RSA_CRT_SIGN, 512, K_OK);
+      ring_doorbell(PB);
+      for (int round = 0; round < 2; round++) begin
+        submit(PA, OP_RSA_MODEXP, 512, K_OK);
+        submit(PA, OP_RSA_CRT_SIGN, 512, K_OK, round == 1);
+        submit(PA, OP_RSA_MR_ROUND, 512, K_OK);
+        submit(PA, OP_RSA_MODEXP, 512, K_WINDOW);
+        submit(PA, OP_RSA_MODEXP, 1024, K_OK);
+        submit(PA, OP_RSA_MR_ROUND, 512, K_READ_ERROR);
+        submit(PA, OP_RSA_CRT_SIGN, 512, K_WRITE_ERROR);
+        submit(PA, OP_RSA_MODEXP, 512, K_BAD_OPCODE);
+        submit(PA, OP_KEY_ZEROIZE, 0, K_OK);
+        submit_ecc(PA, OP_ECDSA_SIGN, CURVE_P256, K_OK, round == 1);
+        submit_ecc(PA, OP_ECDSA_VERIFY, CURVE_P256, K_OK);
+        submit(PA, OP_RSA_MODEXP, int'(CFG.max_operand_bits), K_OK, round == 0);
+        ring_doorbell(PA);
+        start = cycle;
+        do begin
+          @(posedge clk);
+          busy = 1'b0;
+          foreach (jobs[t]) if (jobs[t].part == PA && !jobs[t].done && !jobs[t].lost) busy = 1'b1;
+        end while (busy && cycle - start < 100000);
+        if (busy) fail("jobs under the window rule did not complete");
+      end
+      if (ring_state[PB].sq_head != waiting_head) fail("a disabled ring was fetched");
+      window_rule = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        ring_enable[p] = enabled[p];
+        part_cfg[p] <= settings[p];
+      end
+      wait_all_done(20000);
+      $display("qmgr: window rule held to cycle %0d, %0d reads, %0d writes, %0d records checked",
+               cycle, u_window_props.reads_checked, u_window_props.writes_checked,
+               u_window_props.records_checked);
     end
 
     // FINAL CHECKS
