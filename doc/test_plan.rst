@@ -66,6 +66,11 @@ test time. Every test runs on a fixed seed and ends with a cycle watchdog.
      - RSA at 512 and 1,024 bits, the reset tests, P-256 signatures and verification, X25519 and
        a P-256 key generation on every shipped build, so that every parameter is tested at both
        ends of its range (outside CI)
+   * - ``test-top-keygen-long``
+     - on the default build, RSA-2048, RSA-4096, P-384 and P-521 generations from chosen entropy
+       (``kg_long_*``), and the light-load bound of a P-256 generation beside an RSA-2048 or
+       RSA-4096 generation (``kg_light_load_long``, ``kg_light_load_one_key_long``,
+       ``kg_light_load_rsa4096_long``), outside CI
    * - ``perf-sign``, ``perf-fair``, ``perf-flood``
      - the performance and fairness targets on the default build (``perf-flood`` in
        ``make test``, the other two outside CI)
@@ -88,6 +93,13 @@ The testbench also checks on the observation points:
   check of one ``ECDH`` to fail in its core and expects ``FAULT``, no output-slot write, the
   ``ECDH`` ``FAULT`` charge, the ``POINT`` cause for that partition alone, and the other
   partition's job on the other core completing as usual,
+- ``halt_on_alarm`` sets ``HALT_ON_ALARM`` and forces the same fault in partition 1's ``ECDH``
+  while partition 0's runs. The cause must show in ``ALARM_CAUSE``, in partition 1's bits of
+  ``ALARM_PART`` and in bit 17 of ``STATUS``. Partition 1's later jobs must be fetched but never
+  dispatched while partition 0's jobs run and match the model and the cores then stand idle for
+  20,000 cycles. They must run once the halt is turned off with the cause kept (bit 17 clear,
+  cause bits kept), wait again when the halt is set over the recorded cause, and run after
+  the cause is cleared,
 - at quiet points, ``BUSY`` and ``CHARGED`` of each partition equal the sum of its records'
   charges plus the cycles of its aborted jobs (``charges``).
 
@@ -182,10 +194,12 @@ Key records
 These tests follow the rules of the specification on records that would overlap, on zeroizations
 that wait beside each other and on staging while a generation runs (``doc/interface.rst``,
 sections Record state and users, Zeroization and Rings). They run on the two-core build with P-256 and
-RSA-512 keys. Every refused writer or zeroization must complete with ``KEY_SLOT``, pause the ring,
-use no core and leave its result buffer as it was filled. Every signature is verified by
-libcrypto against the key it must have used, the valid bit of ``KEY_OWNER`` must show which
-headers hold a record afterwards, and the alarm and its cause registers must stay clear.
+RSA-512 keys. Every refused writer or zeroization must complete with ``KEY_SLOT`` (``KEY_STATE``
+where a writer holds the record), pause the ring as its status requires, use no core and leave
+its result buffer as it was filled. Every signature is verified by libcrypto against the key it
+must have used, once its completion has arrived with ``OK``, and a signature whose completion is
+missing or carries another status is reported as such. The valid bit of ``KEY_OWNER`` must show
+which headers hold a record afterwards, and the alarm and its cause registers must stay clear.
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +241,20 @@ headers hold a record afterwards, and the alarm and its cause registers must sta
      - seven public RSA-2048 exponentiations of 65 staged words each are queued behind an
        RSA-512 generation of the same partition, and each must complete before the generation.
        The jobs stage 455 words in all, more than twice the region's 192 words.
+   * - ``zeroize_queued_sign``
+     - partition 1 holds both cores while a signature on an RSA-512 record A waits for a core,
+       and a ``KEY_ZEROIZE`` of A and an import into A are validated behind it. The import is
+       refused with ``KEY_SLOT`` while the signature and the zeroization are still open, and the
+       valid bit of A is already clear. The signature completes with the old key before the
+       zeroization, a later signature on A gets ``KEY_SLOT``, and an import then makes A usable
+       again.
+   * - ``zeroize_waiting_import``
+     - with both cores held, an import into A waits for a signature queued on A, and an import
+       into the empty record B waits for a core. A ``KEY_ZEROIZE`` and a signature naming either
+       record complete with ``KEY_STATE``, without a pause, while both imports are still open.
+       The signature uses the old key and completes before the import into A. Both imported keys
+       then sign, zeroizations of A and B complete after those signatures, and a signature on B
+       gets ``KEY_SLOT``.
    * - ``writer_wait_beside``
      - an RSA-1024 signature on record A holds both cores while an RSA-512 import into A waits
        for it. Behind the import are a short exponentiation, a ``KEY_ZEROIZE`` of an idle record

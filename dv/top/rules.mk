@@ -227,9 +227,9 @@ TOP_TESTS_KEY_RECORDS := kr_overlap_ecc_user_first kr_overlap_ecc_writer_first \
   kg_staging_full
 TOP_CI_SMALL += $(TOP_TESTS_KEY_RECORDS)
 
-# On the default build the busy partition generates an RSA-2048 key and is reset once the other
-# partition's P-256 key is made. With one key its signatures hold at most two cores.
-TOP_TESTS_KG_LOAD_LONG := kg_light_load_long kg_light_load_one_key_long
+# On the default build the busy partition generates an RSA-2048 or RSA-4096 key and is reset once
+# the other partition's P-256 key is made. With one key its signatures hold at most two cores.
+TOP_TESTS_KG_LOAD_LONG := kg_light_load_long kg_light_load_one_key_long kg_light_load_rsa4096_long
 test-top-keygen-long: $(addprefix test-top-default-,$(TOP_TESTS_KG_LOAD_LONG))
 
 # A partition reset that finds a job of the partition in each stage of the queue manager that the
@@ -242,3 +242,8 @@ TOP_CI_SMALL += $(TOP_TESTS_RESET_STAGES)
 # partition reset.
 TOP_TESTS_WRITER_WAIT := writer_wait_beside writer_wait_reset
 TOP_CI_SMALL += $(TOP_TESTS_WRITER_WAIT)
+
+# The halt of one partition by its alarm, and zeroizations of a record that a queued signature
+# uses or an import holds.
+TOP_TESTS_REVIEW_CASES := halt_on_alarm zeroize_queued_sign zeroize_waiting_import
+TOP_CI_SMALL += $(TOP_TESTS_REVIEW_CASES)

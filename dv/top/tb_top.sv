@@ -288,6 +288,7 @@ module tb_top;
   `include "tb_top_key_records.svh"
   `include "tb_top_reset_stages.svh"
   `include "tb_top_writer_wait.svh"
+  `include "tb_top_review_cases.svh"
 
   // ENTROPY SOURCE
   // Words come from $urandom, which follows the run's seed. A word is held until it is taken.
@@ -534,7 +535,8 @@ module tb_top;
       join
       default:
       fork
-        if (test_name.substr(0, 2) == "kg_") run_keygen_test(test_name);
+        if (is_review_case(test_name)) run_review_case(test_name);
+        else if (test_name.substr(0, 2) == "kg_") run_keygen_test(test_name);
         else run_ecc_test(test_name);
       join
 `endif

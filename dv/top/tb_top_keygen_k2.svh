@@ -160,7 +160,8 @@
   // With one key the signatures hold at most two cores beside the generation's round, so the
   // cores are not all busy at the request. The run is kept because it once raised a design
   // assertion in the queue manager on the default build.
-  task automatic test_kg_light_load(int bits, bit finish_generation, int key_count = 2);
+  task automatic test_kg_light_load(int bits, bit finish_generation, int key_count = 2,
+                                    int heavy_slot = -1);
     key_fixture_t busy_keys[2];
     kg_request_t heavy;
     kg_request_t light;
@@ -180,7 +181,8 @@
     kg_wait(2_000_000, "imports of the busy partition's keys");
 
     busy_part = 0;
-    heavy = rsa_keygen(0, bits, 3);
+    if (heavy_slot >= 0) assign_slots(0, heavy_slot, rsa_slots(bits));
+    heavy = rsa_keygen(0, bits, 3, heavy_slot);
     doorbell(0);
     busy_refill = 1'b1;
     fork

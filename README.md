@@ -250,9 +250,10 @@ cycles (`make test-divstep`).
   it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
   zeroization before the engine takes it.
 - The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
-  flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` in `make
-  test-top`). No fault in the coordinate data is simulated, and the transaction-level model
-  costs the `FAULT` end of ECDH and signatures only.
+  flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` and
+  `halt_on_alarm` in `make test-top`). No fault in the coordinate data is simulated, and the
+  transaction-level model costs the `FAULT` end of ECDH and signatures only. No top-level test
+  raises a verify-after-sign failure, so `HALT_ON_ALARM` is tested with the `POINT` cause alone.
 - A job whose partition is reset while it runs raises no point alarm, even for a genuine point
   fault. Its result is dropped.
 - The ECC sequencer selects registers by the secret scalar bit, so RAM addresses follow the bits
