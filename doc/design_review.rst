@@ -159,7 +159,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - Each partition gets its own key-generation context, switched between sub-jobs in the
        scheduler's order, and ECC key generation runs as an ordinary core job.
      - ``test-keygen`` (two partitions generating at once); ``test-top`` (``kg_light_load``,
-       RSA-512 beside P-256); ``test-top-keygen-long`` (``kg_light_load_long``, RSA-2048)
+       RSA-512 beside P-256); ``test-top-keygen-long`` (``kg_light_load_long``, RSA-2048, and
+       ``kg_light_load_rsa4096_long``, RSA-4096)
    * - R2-2
      - A slot handed to a new owner still holds the old tenant's valid key, and the new owner can
        sign with it.

@@ -1271,19 +1271,20 @@ Cases not yet covered
 These cases come from the design review. The rule for each is in the design or in the
 specification, and the directed test is still to be written.
 
-- Two partitions request key generation while one runs an RSA-4096 key generation. The second
-  request's first sub-job starts when the first core frees plus 200 cycles. The same case runs
-  with an RSA-2048 generation (``kg_light_load_long``).
-- A verify failure with ``HALT_ON_ALARM`` set must stop only its partition. A verify failure needs
-  a fault in the core, so no top-level test raises one.
-- Zeroization of a record while an import or a signature on it waits for a core.
+- A verify-after-sign failure (cause ``VERIFY``) needs a fault in the core, so no top-level test
+  raises one. The halt it starts is the one that ``halt_on_alarm`` tests with a point fault.
 
 The other review cases run at the top level: a signature queued on slots that a generation, an
 import or a zeroization then rewrites (``kg_rewrite_generation``, ``kg_rewrite_import``,
-``kg_rewrite_zeroize``), an ECC output point that fails its check (``ecc_fault``, by a forced
-compare flag), the overflow FIFO at a full quota (``overflow_quota``), the import of a composite prime (``composite_import``), a partition reset
-while both halves of a signature run and a record write is on the bus (``reset_crt_in_flight``),
-and signatures on every partition of the default and one-core builds (``crt_all``).
+``kg_rewrite_zeroize``), a ``KEY_ZEROIZE`` of a record while a signature on it waits for a core or
+an import holds it (``zeroize_queued_sign``, ``zeroize_waiting_import``), an ECC output point that
+fails its check (``ecc_fault``, by a forced compare flag), the halt of one partition by its alarm
+(``halt_on_alarm``), the overflow FIFO at a full quota (``overflow_quota``), the import of a
+composite prime (``composite_import``), a partition reset while both halves of a signature run and
+a record write is on the bus (``reset_crt_in_flight``), and signatures on every partition of the
+default and one-core builds (``crt_all``). A P-256 generation requested while another partition
+generates an RSA-2048 or RSA-4096 key runs in ``test-top-keygen-long`` (``kg_light_load_long``,
+``kg_light_load_rsa4096_long``), and beside RSA-512 in ``test-top`` (``kg_light_load``).
 
 Observation points
 ------------------

@@ -126,7 +126,7 @@ Every figure below names the make target that measured it.
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: PDR does not close the stage bounds within 1,200 s, and no trace of a job that stages operands and writes result data was found up to step 63 | `make formal-qmgr-stages`, `make formal-qmgr-staged` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
-| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
+| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it), within the bound beside RSA-2048, and 158 cycles after its request reached the scheduler beside RSA-4096 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
 | Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | at commit a8c82d0: 625,773 cells and 11 SRAM macros on a 4.75 mm die, all 626,332 nets routed, 0 router DRC, power grid connected, slow corner setup -0.516 ns (missed) and hold +0.360 ns, fast corner setup +2.541 ns and hold -0.214 ns (missed) | `make pnr` |
 | Routed layout netlist equal to the RTL of the same design | proved | proved in two steps (routed against synthesized, synthesized against RTL with unknown RTL values as don't-care) on the layout of commit a8c82d0 | `make pnr-equiv` |
 | Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit a8c82d0 (27 checks) | `make pnr-gate` |
