@@ -380,8 +380,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        unfetched. The check then read a result buffer that was never written. No signature was
        released with another key than the one its record held at its validation.
      - minor
-     - The fix of L14. The libcrypto checks of the key-record tests still read the result buffer
-       when the record has not arrived, so a lost signature shows as a wrong one.
+     - The fix of L14. The libcrypto checks of the key-record tests read a signature's result
+       buffer only once its completion has arrived with ``OK``, and report a missing completion
+       as lost.
      - ``test-top`` (``kr_overlap_rsa_writer_first``)
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition

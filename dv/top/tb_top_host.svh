@@ -323,6 +323,7 @@
   // COMPLETIONS
   longint record_cycles[$];
   longint record_cycle_of[bit [39:0]];  // by {partition, tag}
+  int     record_status_of[bit [39:0]];
   host_word_t victim_words0[int];  // records of one partition by tag
   host_word_t victim_words1[int];
   int         flood_victim = -1;
@@ -337,6 +338,7 @@
     if (!from_fifo) records_seen[p]++;
     record_cycles.push_back(longint'(cycle));
     record_cycle_of[key] = longint'(cycle);
+    record_status_of[key] = status;
     if (p == flood_victim) begin
       victim_words0[tag] = word0;
       victim_words1[tag] = word1;

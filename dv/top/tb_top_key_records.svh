@@ -93,10 +93,28 @@
   endtask
 
   // LIBCRYPTO CHECKS
+  // A result buffer is read only once the job's completion has arrived with OK, so a signature
+  // that never completed is reported as lost and not as a wrong signature.
+  function automatic bit completed_ok(int p, int tag, string what);
+    bit [39:0] key = {p[7:0], tag};
+    if (!record_cycle_of.exists(key)) begin
+      fail($sformatf("%s, tag %08h: no completion arrived, so the result is not checked", what,
+                     tag));
+      return 1'b0;
+    end
+    if (record_status_of[key] != 0) begin
+      fail($sformatf("%s, tag %08h: completed with status %02h, so the result is not checked",
+                     what, tag, record_status_of[key]));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void ecdsa_libcrypto(int p, int tag, ecc_key_t key, wide_t hash,
                                           string what);
     int w = curve_words(key.curve);
     if (tlm_expected_status(p, tag) != 0) return;
+    if (!completed_ok(p, tag, what)) return;
     tlm_kg_clear();
     stage_wide(0, key.x, w);
     stage_wide(1, key.y, w);
@@ -112,6 +130,7 @@
                                         string what);
     int words = key.bits / 64;
     if (tlm_expected_status(p, tag) != 0) return;
+    if (!completed_ok(p, tag, what)) return;
     tlm_kg_clear();
     stage_wide(0, key.modulus, words);
     stage_wide(1, message, words);
