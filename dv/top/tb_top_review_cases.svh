@@ -305,8 +305,8 @@
 
   // DISPATCH
   function automatic bit is_review_case(string name);
-    return name inside {"halt_on_alarm", "zeroize_queued_sign", "zeroize_waiting_import",
-                        "kg_light_load_rsa4096_long"};
+    return name == "halt_on_alarm" || name == "zeroize_queued_sign" ||
+        name == "zeroize_waiting_import" || name == "kg_light_load_rsa4096_long";
   endfunction
 
   task automatic run_review_case(string name);
