@@ -5,7 +5,6 @@
   // halt is turned off once with the cause kept, then set again over the recorded cause, and
   // the cause's clear ends it.
   int  halt_part = -1;  // partition that no core may take
-  int  halt_dispatches;
   bit  halt_job_offered;  // a job of halt_part reached the scheduler while it was halted
   longint halt_release = -1;
   longint halt_resumed = -1;  // first dispatch of the partition after its release
@@ -14,11 +13,9 @@
   for (genvar c = 0; c < int'(CFG.num_cores); c++) begin : g_halt
     always @(posedge clk) begin
       if (rst_n && halt_part >= 0 && u_dut.dispatch_valid[c] &&
-          int'(u_dut.dispatch.job.part) == halt_part) begin
-        halt_dispatches++;
+          int'(u_dut.dispatch.job.part) == halt_part)
         fail($sformatf("core %0d: partition %0d dispatched while halted by its alarm", c,
                        halt_part));
-      end
       if (rst_n && release_part >= 0 && halt_resumed < 0 && u_dut.dispatch_valid[c] &&
           int'(u_dut.dispatch.job.part) == release_part)
         halt_resumed = longint'(cycle);
