@@ -159,7 +159,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - Each partition gets its own key-generation context, switched between sub-jobs in the
        scheduler's order, and ECC key generation runs as an ordinary core job.
      - ``test-keygen`` (two partitions generating at once); ``test-top`` (``kg_light_load``,
-       RSA-512 beside P-256); ``test-top-keygen-long`` (``kg_light_load_long``, RSA-2048)
+       RSA-512 beside P-256); ``test-top-keygen-long`` (``kg_light_load_long``, RSA-2048, and
+       ``kg_light_load_rsa4096_long``, RSA-4096)
    * - R2-2
      - A slot handed to a new owner still holds the old tenant's valid key, and the new owner can
        sign with it.
@@ -196,7 +197,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - Import checks N = p q and runs one Miller-Rabin round on each prime; alarm causes are
        recorded per partition, and halt-on-alarm stops only the partition that raised it.
      - ``test-core`` (import of a composite p of exactly n/2 bits refused); ``test-top``
-       (``composite_import``); per-partition halt is built, not yet tested
+       (``composite_import``, and ``halt_on_alarm`` for the per-partition halt, raised by a forced
+       point fault because no test raises a verify failure)
    * - K1
      - A host-supplied dp + 2, a wrong qinv or p = q passes the import checks, and the first
        signature fails verify-after-sign and raises the alarm at the tenant's will.
@@ -383,8 +385,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        unfetched. The check then read a result buffer that was never written. No signature was
        released with another key than the one its record held at its validation.
      - minor
-     - The fix of L14. The libcrypto checks of the key-record tests still read the result buffer
-       when the record has not arrived, so a lost signature shows as a wrong one.
+     - The fix of L14. The libcrypto checks of the key-record tests read a signature's result
+       buffer only once its completion has arrived with ``OK``, and report a missing completion
+       as lost.
      - ``test-top`` (``kr_overlap_rsa_writer_first``)
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition

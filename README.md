@@ -126,7 +126,7 @@ Every figure below names the make target that measured it.
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: PDR does not close the stage bounds within 1,200 s, and no trace of a job that stages operands and writes result data was found up to step 63 | `make formal-qmgr-stages`, `make formal-qmgr-staged` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
-| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
+| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it), within the bound beside RSA-2048, and 158 cycles after its request reached the scheduler beside RSA-4096 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
 | Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | at commit a8c82d0: 625,773 cells and 11 SRAM macros on a 4.75 mm die, all 626,332 nets routed, 0 router DRC, power grid connected, slow corner setup -0.516 ns (missed) and hold +0.360 ns, fast corner setup +2.541 ns and hold -0.214 ns (missed) | `make pnr` |
 | Routed layout netlist equal to the RTL of the same design | proved | proved in two steps (routed against synthesized, synthesized against RTL with unknown RTL values as don't-care) on the layout of commit a8c82d0 | `make pnr-equiv` |
 | Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit a8c82d0 (27 checks) | `make pnr-gate` |
@@ -238,13 +238,9 @@ cycles (`make test-divstep`).
   region. Behind an RSA-4096 signature the partition's later jobs are placed only until the region
   wraps round to the signature's 64 words. The next job then waits for room, and holds the
   partition's fetch, until the signature ends.
-- The libcrypto checks of the key-record tests read a signature's result buffer whenever the
-  model expects `OK`, even when its record never arrived, so a lost signature shows as a wrong one
-  (review case L15).
 - The transaction-level model drops a waiting `KEY_ZEROIZE`'s claim at its partition's reset, while
   the specification keeps the record marked until the engine has run it. `reset_stage_zero` waits
-  4,000 cycles before its import so that both agree. No top-level test submits a `KEY_ZEROIZE` of
-  a record that a writer holds.
+  4,000 cycles before its import so that both agree.
 - A job's key is not checked again at dispatch or at the core's first read, because a counted job
   always finds its record unwritten, which `srg_top` asserts in simulation.
 - A `KEY_ZEROIZE` validated before its partition's reset still runs after the reset, with no
@@ -254,9 +250,10 @@ cycles (`make test-divstep`).
   it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
   zeroization before the engine takes it.
 - The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
-  flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` in `make
-  test-top`). No fault in the coordinate data is simulated, and the transaction-level model
-  costs the `FAULT` end of ECDH and signatures only.
+  flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` and
+  `halt_on_alarm` in `make test-top`). No fault in the coordinate data is simulated, and the
+  transaction-level model costs the `FAULT` end of ECDH and signatures only. No top-level test
+  raises a verify-after-sign failure, so `HALT_ON_ALARM` is tested with the `POINT` cause alone.
 - A job whose partition is reset while it runs raises no point alarm, even for a genuine point
   fault. Its result is dropped.
 - The ECC sequencer selects registers by the secret scalar bit, so RAM addresses follow the bits
