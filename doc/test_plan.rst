@@ -169,8 +169,11 @@ Coverage has not been measured with them.
        hand-off to before the operands are all on chip.
    * - ``reset_stage_zero``
      - reset while a ``KEY_ZEROIZE`` of the partition waits for a signature on its record. The
-       reset must end without waiting for the zeroization, and 4,000 cycles later an import into
-       the record must succeed and its key sign correctly.
+       reset must end without waiting for the zeroization, and the model keeps the record's mark
+       through it. The ports do not show when the engine has run the zeroization, so the test
+       ends the model's mark once the partition has run a job again. That must be later than the
+       engine's bound after the reset's end (80 cycles a slot and 11 a record of the waiting
+       zeroizations). An import into the record must then succeed and its key sign correctly.
    * - ``reset_stage_end``
      - the memory takes no write address, so results and records of every partition queue, and
        a descriptor of the partition with an unknown opcode ends at validation and waits for the

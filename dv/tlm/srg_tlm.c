@@ -94,6 +94,7 @@ typedef struct {
   int first;
   int length;
   int zeroize;
+  int kept;  /* a zeroization kept through its partition's reset, with no job left */
 } hold_t;
 
 /* STATE */
@@ -421,13 +422,15 @@ static void add_hold(int part, uint32_t tag, int first, int length, int zeroize)
     holds[i].first = first;
     holds[i].length = length;
     holds[i].zeroize = zeroize;
+    holds[i].kept = 0;
     return;
   }
 }
 
 static void drop_hold(int part, uint32_t tag) {
   for (int i = 0; i < MAX_JOBS; i++) {
-    if (holds[i].used && holds[i].part == part && holds[i].tag == tag) holds[i].used = 0;
+    if (holds[i].used && !holds[i].kept && holds[i].part == part && holds[i].tag == tag)
+      holds[i].used = 0;
   }
 }
 
@@ -1074,12 +1077,39 @@ int tlm_paused(int part) { return rings[part].paused; }
 
 int tlm_pause_code(int part) { return rings[part].paused ? rings[part].code : 0; }
 
+/* A validated KEY_ZEROIZE keeps its record's mark through the reset, and the engine runs it
+   later with no completion. The writers' claims end with the reset. */
 void tlm_part_reset(int part) {
   for (int i = 0; i < MAX_JOBS; i++) {
     if (jobs[i].used && jobs[i].part == part) jobs[i].used = 0;
-    if (holds[i].used && holds[i].part == part) holds[i].used = 0;
+    if (holds[i].used && holds[i].part == part) {
+      if (holds[i].zeroize) holds[i].kept = 1;
+      else holds[i].used = 0;
+    }
   }
   memset(&rings[part], 0, sizeof(ring_t));
+}
+
+int tlm_kept_zeroize_slots(void) {
+  int slots = 0;
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (holds[i].used && holds[i].kept) slots += holds[i].length;
+  }
+  return slots;
+}
+
+int tlm_kept_zeroize_count(void) {
+  int count = 0;
+  for (int i = 0; i < MAX_JOBS; i++) count += holds[i].used && holds[i].kept;
+  return count;
+}
+
+/* The users of a kept zeroization's record all belonged to the reset partition, so its record
+   is free once the reset has completed and the engine has had the time it needs. */
+void tlm_kept_zeroize_done(void) {
+  for (int i = 0; i < MAX_JOBS; i++) {
+    if (holds[i].used && holds[i].kept) holds[i].used = 0;
+  }
 }
 
 int tlm_pending(int part) {

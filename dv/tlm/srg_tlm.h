@@ -64,6 +64,12 @@ void tlm_resume(int part);
 int tlm_paused(int part);
 int tlm_pause_code(int part);
 void tlm_part_reset(int part);
+
+/* Zeroizations kept through a partition reset: the slots their records cover, their number,
+   and the end of their marks once the engine has run them. */
+int tlm_kept_zeroize_slots(void);
+int tlm_kept_zeroize_count(void);
+void tlm_kept_zeroize_done(void);
 int tlm_pending(int part);
 int tlm_completed(int part);
 

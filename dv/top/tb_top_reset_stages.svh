@@ -401,6 +401,8 @@
     int slot = SLOTS_PER_PART * target;
     key_fixture_t key;
     key_fixture_t new_key;
+    longint reset_done;
+    longint engine_bound;
     load_fixtures();
     if (keys.size() == 0) return;
     key = keys[key_index(512, 0)];
@@ -421,11 +423,23 @@
     if (!part_on_core(target)) fail("the signature does not run at the reset");
     stage_write_reset(target);
     stage_wait_reset(target);
+    reset_done = longint'(cycle);
     expect_header(slot, 1'b0, "record of the zeroization after the reset");
+    if (tlm_kept_zeroize_count() != 1)
+      fail($sformatf("the model keeps %0d zeroizations through the reset",
+                     tlm_kept_zeroize_count()));
+    else pass_check();
 
-    // the engine runs the zeroization once the signature has ended, in about 1,200 cycles
+    // The record is free once the reset has ended, and the engine has cleared it within 80
+    // cycles a slot and ten a record of the waiting requests, one offer cycle each, by the time
+    // the partition has run its next job. The model's mark ends there.
     stage_restart(target, parts, "reset with a zeroization waiting");
-    repeat (4_000) @(posedge clk);
+    engine_bound = 80 * tlm_kept_zeroize_slots() + 11 * tlm_kept_zeroize_count();
+    if (longint'(cycle) < reset_done + engine_bound)
+      fail($sformatf("the import would come %0d cycles after the reset, within the bound %0d",
+                     longint'(cycle) - reset_done, engine_bound));
+    else pass_check();
+    tlm_kept_zeroize_done();
     import_key(target, new_key, slot, tag);
     wait_done(1_000_000, "import after the reset");
     expect_header(slot, 1'b1, "record imported after the reset");

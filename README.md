@@ -231,10 +231,6 @@ cycles (`make test-divstep`).
 - The libcrypto checks of the key-record tests read a signature's result buffer whenever the
   model expects `OK`, even when its record never arrived, so a lost signature shows as a wrong one
   (review case L15).
-- The transaction-level model drops a waiting `KEY_ZEROIZE`'s claim at its partition's reset, while
-  the specification keeps the record marked until the engine has run it. `reset_stage_zero` waits
-  4,000 cycles before its import so that both agree. No top-level test submits a `KEY_ZEROIZE` of
-  a record that a writer holds.
 - A job's key is not checked again at dispatch or at the core's first read, because a counted job
   always finds its record unwritten, which `srg_top` asserts in simulation.
 - A `KEY_ZEROIZE` validated before its partition's reset still runs after the reset, with no
