@@ -221,6 +221,21 @@ int main(void) {
   tlm_set_owner(1, 1, 1);
   expect(submit(0x10, 1, 256, 0, src, dst, &tag), TLM_KEY_SLOT, "signature after an owner change");
 
+  /* a zeroization validated before its partition's reset keeps its record's mark */
+  src[0] = place(scalar, 4);
+  expect(submit(0x15, 4, 255, 13, src, NULL, &tag), TLM_OK, "import before the reset");
+  expect(tlm_complete(0, (uint64_t)tag | 0x15ull << 40, (uint64_t)tlm_ecc_full_cost(0x15, 4, 0), -1),
+         0, "import record before the reset");
+  expect(submit(0x20, 0, 0, 13, NULL, NULL, &tag), TLM_OK, "zeroization before the reset");
+  tlm_part_reset(0);
+  expect(tlm_kept_zeroize_count(), 1, "zeroization kept through the reset");
+  expect(tlm_kept_zeroize_slots(), 3, "slots of the kept zeroization");
+  expect(submit(0x15, 4, 255, 13, src, NULL, &tag), TLM_KEY_SLOT,
+         "import of a record still marked after the reset");
+  tlm_kept_zeroize_done();
+  expect(tlm_kept_zeroize_count(), 0, "no zeroization kept once the engine has run");
+  expect(submit(0x15, 4, 255, 13, src, NULL, &tag), TLM_OK, "import once the engine has run");
+
   /* the cost table's figures at the default build */
   static const struct {
     int opcode, curve, digits;
