@@ -433,4 +433,6 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - The specification now gives the bound as every other waiting request served ahead of it. Records never
        overlap, so this is at most the 512 slots at 80 cycles a slot plus about 10 cycles and one
        offer round of up to 64 cycles a run, about 46,000 cycles (0.48 ms at 96 MHz).
-     - not yet
+     - ``test-top`` (``zeroize_bound``, with RSA-1024 records of 16 slots on the two-core build:
+       partition 2's zeroization completed 3,664 cycles after its record was free, within the
+       bound of 4,072 for three records, in ``make test-top-small-zeroize_bound``)

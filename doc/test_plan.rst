@@ -99,6 +99,21 @@ its core for its whole charge without a record, so the limit is 400,000 cycles f
 host plus the longest charge the model gives for a job queued so far. The waits of the 1,024-bit
 tests also allow the sum of the charges queued, which the one-core, two-PE build needs.
 
+Public window
+-------------
+
+``modexp_window_caps`` and ``modexp_window`` run ``RSA_MODEXP`` jobs on a 2,048-bit build, where
+the operand registers are M = 64 words apart, with exponents as long as the modulus or at the
+lower end of the widest row of the window table. They cross the caps of the window width
+(``doc/cost.rst``, Window widths): 1,088 bits (m = 34, just above M / 2) with 1,088 and 1,044
+exponent bits, where the table's width of 6 is cut to 4, 1,024 bits with 1,024 exponent bits
+(width 5 at m = M / 2) and 576 bits (width 5 just above M / 4). ``modexp_window`` adds the
+largest size, 2,048 bits with 2,048 and 1,044 exponent bits (width 4), and 1,024 and 512 bits with
+exponents of all ones. One job of each run has the base 2^n - 1, above its modulus. Every result
+must equal the model's and libcrypto's, and every charge the model's cost.
+``modexp_window_caps`` runs in ``test-top`` on the ``half_bits`` build, and ``modexp_window``
+in ``test-top-full``, because it takes over three minutes of processor time.
+
 Resets
 ------
 
@@ -246,6 +261,25 @@ headers hold a record afterwards, and the alarm and its cause registers must sta
        record or dispatch of partition 0 may follow the reset, partition 1's jobs must match the
        model throughout, and after the reset an import into A must complete with ``OK`` and its
        key sign correctly.
+   * - ``zeroize_bound``
+     - partitions 0, 1 and 2 each hold an RSA-1024 record of 16 slots. Signatures on the records
+       of partitions 1 and 2 end on the cores while the memory takes no write address, and each
+       partition's ``KEY_ZEROIZE`` of its record waits behind its signature. Partition 0's
+       ``KEY_ZEROIZE`` of its idle record starts the engine, and the addresses are taken again
+       100 cycles after its validation, so both signatures' records are written while the
+       engine clears partition 0's record. From the cycle its signature's record is written,
+       partition 1's zeroization must complete within two records' time (80 cycles a slot and
+       10 a record) and two offer cycles, and partition 2's within three records' time, which
+       is the specification's bound for the round robin after partition 0. The bound allows 200
+       cycles for the two record writes. All three records must then be invalid, refuse a
+       signature with ``KEY_SLOT`` and raise no alarm.
+   * - ``zeroize_held_record``
+     - an RSA-1024 signature on record A holds both cores while an RSA-512 import into A waits for
+       it, and a ``KEY_ZEROIZE`` of A is then validated. It must complete with ``KEY_STATE``
+       before the signature, without pausing the ring, while the signature runs and the import
+       waits. The signature must verify under the old key, the import must complete after it,
+       and the new record must sign. A second ``KEY_ZEROIZE`` of A must then complete with
+       ``OK``, leave A invalid and make a signature on it complete with ``KEY_SLOT``.
 
 Performance runs
 ----------------

@@ -389,6 +389,35 @@ int tlm_kg_rsa_check(int bits, uint64_t e) {
   return failed;
 }
 
+/* base^exponent mod modulus from buffers 0 to 2 against the result in buffer 3 */
+int tlm_kg_modexp_check(void) {
+  BN_CTX *ctx = BN_CTX_new();
+  BIGNUM *base = staged(0);
+  BIGNUM *exponent = staged(1);
+  BIGNUM *modulus = staged(2);
+  BIGNUM *result = staged(3);
+  BIGNUM *expected = BN_new();
+  int failed = 1;
+  if (!BN_is_odd(modulus)) {
+    snprintf(kg_message, sizeof(kg_message), "the modulus is even");
+  } else if (!BN_mod_exp(expected, base, exponent, modulus, ctx)) {
+    snprintf(kg_message, sizeof(kg_message), "libcrypto could not raise the base");
+  } else if (BN_cmp(expected, result) != 0) {
+    char *hex = BN_bn2hex(expected);
+    snprintf(kg_message, sizeof(kg_message), "the result differs from libcrypto's %.64s...", hex);
+    OPENSSL_free(hex);
+  } else {
+    failed = 0;
+  }
+  BN_free(base);
+  BN_free(exponent);
+  BN_free(modulus);
+  BN_free(result);
+  BN_free(expected);
+  BN_CTX_free(ctx);
+  return failed;
+}
+
 static int curve_nid(int curve) {
   return curve == CURVE_P384 ? NID_secp384r1 : curve == CURVE_P521 ? NID_secp521r1
                                                                     : NID_X9_62_prime256v1;

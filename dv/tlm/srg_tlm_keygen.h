@@ -33,6 +33,8 @@ void tlm_kg_stage(int buffer, int index, uint64_t word);
 void tlm_kg_clear(void);
 /* 0 when N has exactly bits bits and s^e mod N equals x (buffers N, x, s) */
 int tlm_kg_rsa_check(int bits, uint64_t e);
+/* 0 when base^exponent mod modulus (buffers 0 to 2) equals the result in buffer 3 */
+int tlm_kg_modexp_check(void);
 /* 0 when Q (buffers x, y) lies on the curve */
 int tlm_kg_point_check(int curve);
 /* 0 when (r, s) (buffers 3, 4) verifies under Q (buffers 0, 1) for the hash in buffer 2 */

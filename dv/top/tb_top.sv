@@ -291,6 +291,9 @@ module tb_top;
   `include "tb_top_key_records.svh"
   `include "tb_top_reset_stages.svh"
   `include "tb_top_writer_wait.svh"
+`ifndef TB_NO_LONG_TESTS
+  `include "tb_top_review_gaps.svh"
+`endif
 
   // ENTROPY SOURCE
   // Words come from $urandom, which follows the run's seed. A word is held until it is taken.
@@ -534,6 +537,22 @@ module tb_top;
       "writer_wait_reset":
       fork
         test_writer_wait_reset();
+      join
+      "modexp_window":
+      fork
+        test_modexp_window(1'b1);
+      join
+      "modexp_window_caps":
+      fork
+        test_modexp_window(1'b0);
+      join
+      "zeroize_bound":
+      fork
+        test_zeroize_bound();
+      join
+      "zeroize_held_record":
+      fork
+        test_zeroize_held_record();
       join
       default:
       fork
