@@ -404,6 +404,8 @@ static int writer_hold_length(int first) {
   return 0;
 }
 
+int tlm_writer_hold_length(int first) { return writer_hold_length(first); }
+
 /* A claim refused at validation holds nothing. Every other status comes after the grant. */
 static int claim_granted(int status) {
   return status >= 0 && !(status >= TLM_UNSUPPORTED && status <= TLM_KEY_SLOT) &&

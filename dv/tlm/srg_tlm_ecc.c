@@ -209,13 +209,16 @@ static int validate(int part, const ecc_desc_t *desc, const int src[3], const in
   /* sizes come from the curve, so only exp_bits is checked */
   if (desc->exp_bits != 0) return TLM_BAD_SIZE;
 
-  /* key slots */
+  /* key slots, with a record held by an import or a generation ahead of its type */
   const ecc_record_t *record = &records[desc->slot];
   int owned = record->valid && tlm_slots_owned(part, desc->slot, record->length);
+  int held = tlm_writer_hold_length(desc->slot);
+  int held_status = tlm_slots_owned(part, desc->slot, held) ? TLM_KEY_STATE : TLM_KEY_SLOT;
   switch (desc->opcode) {
     case OP_ECDSA_SIGN:
     case OP_ECDH:
     case OP_X25519:
+      if (held) return held_status;
       if (!owned || record->curve != desc->curve) return TLM_KEY_SLOT;
       break;
     case OP_ECC_IMPORT: {
@@ -225,6 +228,7 @@ static int validate(int part, const ecc_desc_t *desc, const int src[3], const in
       break;
     }
     case OP_KEY_ZEROIZE:
+      if (held) return held_status;
       if (!owned) return TLM_KEY_SLOT;
       break;
     default:

@@ -54,6 +54,8 @@ int tlm_entropy_failed(void);
 void tlm_drop_rsa_records(int first, int length);
 /* the claim of an import or a generation of length slots at first: OK, KEY_SLOT or KEY_STATE */
 int tlm_writer_check(int first, int length);
+/* slots of the record that an import or a generation holds at first, 0 when none does */
+int tlm_writer_hold_length(int first);
 
 /* TESTBENCH */
 /* Until enabled, ECC opcodes are predicted as UNSUPPORTED, as the release without them does. */

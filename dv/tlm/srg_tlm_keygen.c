@@ -203,12 +203,15 @@ static int validate_use(int part, const kg_desc_t *desc, kg_job_t *job) {
   int dst_words[2] = {0, 0};
   kg_record_t *record = &kg_records[desc->slot];
   int usable = record->valid && tlm_slots_owned(part, desc->slot, record->length);
+  int held = tlm_writer_hold_length(desc->slot);
+  int held_status = tlm_slots_owned(part, desc->slot, held) ? TLM_KEY_STATE : TLM_KEY_SLOT;
 
   if (fields_fail(desc)) return TLM_BAD_FIELD;
   switch (desc->opcode) {
     case OP_RSA_CRT_SIGN:
       if (desc->curve != 0) return TLM_BAD_FIELD;
       if (!rsa_size_ok(desc->bits) || desc->exp_bits != 0) return TLM_BAD_SIZE;
+      if (held) return held_status;
       if (usable && record->type == 1 && record->bits != desc->bits) return TLM_BAD_SIZE;
       if (!usable || record->type != 1) return TLM_KEY_SLOT;
       src_words[0] = desc->bits / 64;
@@ -224,6 +227,7 @@ static int validate_use(int part, const kg_desc_t *desc, kg_job_t *job) {
                  : (desc->curve < CURVE_P256 || desc->curve > CURVE_P521))
         return TLM_BAD_FIELD;
       if (desc->exp_bits != 0) return TLM_BAD_SIZE;
+      if (held) return held_status;
       if (!usable || record->type != desc->curve + 1) return TLM_KEY_SLOT;
       /* the peer points of these tests lie on their curves */
       src_words[0] = (ecdh ? 2 : 1) * curve_words(desc->curve);
@@ -233,6 +237,7 @@ static int validate_use(int part, const kg_desc_t *desc, kg_job_t *job) {
       break;
     }
     default:
+      if (held) return held_status;
       if (!usable) return TLM_KEY_SLOT;
       job->on_core = 0;
       return TLM_OK;

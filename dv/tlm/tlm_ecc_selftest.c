@@ -117,6 +117,8 @@ int main(void) {
 
   /* writers that meet a held or valid record */
   expect(submit(0x15, 1, 256, 4, src, NULL, &tag), TLM_KEY_STATE, "import of a held record");
+  expect(submit(0x20, 0, 0, 4, NULL, NULL, &tag), TLM_KEY_STATE,
+         "zeroization of a record held by an import");
   expect(submit(0x15, 1, 256, 6, src, NULL, &tag), TLM_KEY_SLOT, "import inside a held record");
   expect(submit(0x15, 1, 256, 2, src, NULL, &tag), TLM_KEY_SLOT, "import across two records");
   expect(submit(0x15, 5, 256, 4, src, NULL, &tag), TLM_BAD_FIELD, "import of curve 5");
