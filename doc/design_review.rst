@@ -101,7 +101,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - The public window table overflows the operand banks at the 2,048-bit build.
      - serious
      - The window cap follows the table region of the build.
-     - not yet
+     - ``test-top`` (``modexp_window_caps`` on the ``half_bits`` build: 1,088 bits with 1,088 and
+       1,044 exponent bits, width 6 cut to 4, and 1,024 bits at width 5); ``test-top-full``
+       (``modexp_window``, with 2,048-bit moduli and exponents as well)
    * - 14
      - A reset during key generation leaves the key generator waiting forever.
      - serious

@@ -111,8 +111,9 @@ exponent bits, where the table's width of 6 is cut to 4, 1,024 bits with 1,024 e
 largest size, 2,048 bits with 2,048 and 1,044 exponent bits (width 4), and 1,024 and 512 bits with
 exponents of all ones. One job of each run has the base 2^n - 1, above its modulus. Every result
 must equal the model's and libcrypto's, and every charge the model's cost.
-``modexp_window_caps`` runs in ``test-top`` on the ``half_bits`` build, and ``modexp_window``
-in ``test-top-full``, because it takes over three minutes of processor time.
+``modexp_window_caps`` runs in ``test-top`` on the ``half_bits`` build (101 s of processor time,
+against 114 s on the minimum build), and ``modexp_window`` in ``test-top-full``, because it takes
+222 s (``make test-top-half_bits-modexp_window``).
 
 Resets
 ------
