@@ -281,6 +281,12 @@ headers hold a record afterwards, and the alarm and its cause registers must sta
        waits. The signature must verify under the old key, the import must complete after it,
        and the new record must sign. A second ``KEY_ZEROIZE`` of A must then complete with
        ``OK``, leave A invalid and make a signature on it complete with ``KEY_SLOT``.
+   * - ``zeroize_held_generation``
+     - the same case with a generation: an X25519 exchange on record G runs on a core while an
+       X25519 generation into G waits for it. A ``KEY_ZEROIZE`` of G must complete with
+       ``KEY_STATE`` while the exchange runs and the generation waits, without pausing the ring.
+       The generation must complete after the exchange, its key must work, and a second
+       ``KEY_ZEROIZE`` must then clear G.
 
 Performance runs
 ----------------

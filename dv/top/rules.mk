@@ -243,10 +243,10 @@ TOP_CI_SMALL += $(TOP_TESTS_RESET_STAGES)
 TOP_TESTS_WRITER_WAIT := writer_wait_beside writer_wait_reset
 TOP_CI_SMALL += $(TOP_TESTS_WRITER_WAIT)
 
-# Zeroizations that wait for the engine behind each other, and a zeroization of a record that an
-# import holds. The public window's caps run on a 2,048-bit build in CI, and its widest tables
-# at the build's largest size in the long run.
-TOP_TESTS_ZEROIZE_WAIT := zeroize_bound zeroize_held_record
+# Zeroizations that wait for the engine behind each other, and zeroizations of a record that an
+# import or a generation holds. The public window's caps run on a 2,048-bit build in CI, and its
+# widest tables at the build's largest size in the long run.
+TOP_TESTS_ZEROIZE_WAIT := zeroize_bound zeroize_held_record zeroize_held_generation
 TOP_CI_SMALL += $(TOP_TESTS_ZEROIZE_WAIT)
 test-top: test-top-half_bits-modexp_window_caps
 test-top-full: test-top-half_bits-modexp_window

@@ -554,6 +554,10 @@ module tb_top;
       fork
         test_zeroize_held_record();
       join
+      "zeroize_held_generation":
+      fork
+        test_zeroize_held_generation();
+      join
       default:
       fork
         if (test_name.substr(0, 2) == "kg_") run_keygen_test(test_name);

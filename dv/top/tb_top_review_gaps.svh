@@ -281,3 +281,55 @@
     check_pause(0);
     expect_no_alarm();
   endtask
+
+  // ZEROIZATION OF A RECORD HELD BY A GENERATION
+  // An X25519 exchange on record G runs on a core while an X25519 generation into G waits for
+  // it. A KEY_ZEROIZE of G then completes with KEY_STATE while the exchange runs, the generation
+  // completes after the exchange, and its key works until a second KEY_ZEROIZE clears it.
+  task automatic test_zeroize_held_generation();
+    int g = 8;
+    ecc_key_t old_key;
+    kg_request_t generation;
+    int user;
+    int held_zeroize;
+    int zeroize_new;
+    longint unsigned start;
+    kg_setup(1);
+    old_key = ecc_key(CURVE_X25519, 0);
+    void'(ecc_import(0, CURVE_X25519, g, old_key.d));
+    doorbell(0);
+    kr_wait(4_000_000, "import of record G");
+
+    user = ecc_x25519(0, g, x25519_publics[0]);
+    doorbell(0);
+    start = cycle;
+    while (!part_on_core(0) && cycle - start < 20_000) @(posedge clk);
+    if (!part_on_core(0)) fail("the exchange on G does not run");
+
+    generation = ecc_keygen(0, CURVE_X25519, g);
+    held_zeroize = queue_zeroize(0, g);
+    expect_prediction(0, held_zeroize, STATUS_KEY_STATE, "zeroization of a generation's record");
+    doorbell(0);
+    wait_record(0, held_zeroize, 400_000, "zeroization of a generation's record");
+    check_running(0, user, "exchange beside the refused zeroization");
+    check_running(0, generation.tag, "generation beside the refused zeroization");
+    check_pause(0);
+
+    kr_wait(8_000_000, "exchange and the generation that waits for it");
+    check_order(0, held_zeroize, 0, user, "refused zeroization before the exchange");
+    check_order(0, user, 0, generation.tag, "exchange before the generation that waits for it");
+    if (kg_returned(generation)) begin
+      expect_header(g, 1'b1, "record G written by the generation");
+      check_public(generation);
+      use_record(generation, 0);
+      doorbell(0);
+      kr_wait(4_000_000, "exchange with the generated key");
+    end
+    zeroize_new = queue_zeroize(0, g);
+    expect_prediction(0, zeroize_new, 8'h00, "zeroization of the generated record");
+    doorbell(0);
+    kr_wait(400_000, "zeroization of the generated record");
+    expect_header(g, 1'b0, "record G after its zeroization");
+    check_pause(0);
+    expect_no_alarm();
+  endtask
