@@ -108,12 +108,14 @@ lower end of the widest row of the window table. They cross the caps of the wind
 (``doc/cost.rst``, Window widths): 1,088 bits (m = 34, just above M / 2) with 1,088 and 1,044
 exponent bits, where the table's width of 6 is cut to 4, 1,024 bits with 1,024 exponent bits
 (width 5 at m = M / 2) and 576 bits (width 5 just above M / 4). ``modexp_window`` adds the
-largest size, 2,048 bits with 2,048 and 1,044 exponent bits (width 4), and 1,024 and 512 bits with
-exponents of all ones. One job of each run has the base 2^n - 1, above its modulus. Every result
-must equal the model's and libcrypto's, and every charge the model's cost.
-``modexp_window_caps`` runs in ``test-top`` on the ``half_bits`` build (101 s of processor time,
-against 114 s on the minimum build), and ``modexp_window`` in ``test-top-full``, because it takes
-222 s (``make test-top-half_bits-modexp_window``).
+largest size, 2,048 bits with 2,048 and 1,044 exponent bits (width 4), and 1,024 and 512 bits
+at width 5. Some exponents are all ones, so that no digit is zero, and one job of each run has
+the base 2^n - 1, above its modulus. Every result must equal the model's and libcrypto's, and
+every charge the model's cost. ``modexp_window_caps`` runs in ``test-top`` on the ``half_bits``
+build, where it took 101 s of processor time against 114 s on the minimum build (``make
+test-top-half_bits-modexp_window_caps``, ``make test-top-min-modexp_window_caps``).
+``modexp_window`` took 222 s (``make test-top-half_bits-modexp_window``), so it runs in
+``test-top-full``.
 
 Resets
 ------
