@@ -112,9 +112,9 @@ largest size, 2,048 bits with 2,048 and 1,044 exponent bits (width 4), and 1,024
 at width 5. Some exponents are all ones, so that no digit is zero, and one job of each run has
 the base 2^n - 1, above its modulus. Every result must equal the model's and libcrypto's, and
 every charge the model's cost. ``modexp_window_caps`` runs in ``test-top`` on the ``half_bits``
-build, where it took 101 s of processor time against 114 s on the minimum build (``make
+build. It took 85 s of processor time there and as long on the minimum build (``make
 test-top-half_bits-modexp_window_caps``, ``make test-top-min-modexp_window_caps``).
-``modexp_window`` took 222 s (``make test-top-half_bits-modexp_window``), so it runs in
+``modexp_window`` took 205 s (``make test-top-half_bits-modexp_window``), so it runs in
 ``test-top-full``.
 
 Resets
