@@ -68,6 +68,9 @@ module tb_top;
   import "DPI-C" function int tlm_paused(int part);
   import "DPI-C" function int tlm_pause_code(int part);
   import "DPI-C" function void tlm_part_reset(int part);
+  import "DPI-C" function int tlm_kept_zeroize_slots();
+  import "DPI-C" function int tlm_kept_zeroize_count();
+  import "DPI-C" function void tlm_kept_zeroize_done();
   import "DPI-C" function int tlm_pending(int part);
   import "DPI-C" function int tlm_record_valid(int slot);
   import "DPI-C" function int tlm_product_cycles(int m);
@@ -289,6 +292,9 @@ module tb_top;
   `include "tb_top_reset_stages.svh"
   `include "tb_top_writer_wait.svh"
   `include "tb_top_review_cases.svh"
+`ifndef TB_NO_LONG_TESTS
+  `include "tb_top_review_gaps.svh"
+`endif
 
   // ENTROPY SOURCE
   // Words come from $urandom, which follows the run's seed. A word is held until it is taken.
@@ -532,6 +538,26 @@ module tb_top;
       "writer_wait_reset":
       fork
         test_writer_wait_reset();
+      join
+      "modexp_window":
+      fork
+        test_modexp_window(1'b1);
+      join
+      "modexp_window_caps":
+      fork
+        test_modexp_window(1'b0);
+      join
+      "zeroize_bound":
+      fork
+        test_zeroize_bound();
+      join
+      "zeroize_held_record":
+      fork
+        test_zeroize_held_record();
+      join
+      "zeroize_held_generation":
+      fork
+        test_zeroize_held_generation();
       join
       default:
       fork
