@@ -1,7 +1,6 @@
 [tasks]
 local
 once
-bound
 order
 reach
 cover
@@ -16,8 +15,6 @@ reach: mode bmc
 reach: depth 33
 reach: expect fail
 cover: mode cover
-bound: mode bmc
-bound: depth 120
 cover: depth 24
 
 [engines]
@@ -26,14 +23,12 @@ once: smtbmc bitwuzla
 order: abc bmc3
 reach: abc bmc3
 cover: smtbmc yices
-bound: abc bmc3
 
 [script]
 local: read_slang -D SYNTHESIS -D LOCAL_ONLY -f files.f --top qmgr_formal
 once: read_slang -D SYNTHESIS -D ONCE -D ALL_WINDOWS -f files.f --top qmgr_formal
 order: read_slang -D SYNTHESIS -D ONE_ACTIVE -f files.f --top qmgr_formal
 reach: read_slang -D SYNTHESIS -D REACH -f files.f --top qmgr_formal
-bound: read_slang -D SYNTHESIS -D LIVE -D ALL_WINDOWS -D PATIENCE=2 -D SERVICE_BOUND=100 -f files.f --top qmgr_formal
 cover: read_slang -D SYNTHESIS -f files.f --top qmgr_formal
 prep -top qmgr_formal
 

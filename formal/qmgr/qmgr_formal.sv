@@ -550,13 +550,6 @@ module qmgr_formal
     assign entry_data_done[i] = dut.u_writer.entry_q[i].data_done;
   end
 
-  logic       head_from_guard;
-  logic       head_has_data;
-  logic [2:0] head_issued;
-
-  assign head_from_guard = dut.u_writer.head_entry.from_guard;
-  assign head_has_data = dut.u_writer.head_entry.has_data;
-  assign head_issued = dut.u_writer.head_entry.issued;
   logic   data_active;
   words_t data_words;
   words_t data_entry_words;
@@ -607,104 +600,6 @@ module qmgr_formal
       draining[p] = reset_age_q[p] != '0 && (reset_age_q[p] < 2'd3 || !part_idle[p]);
     end
   end
-
-  // SERVICE
-  // With neighbours that answer within Patience cycles, every accepted descriptor completes
-  // within Bound cycles. A partition reset drops its jobs and restarts their ages.
-`ifndef PATIENCE
-  `define PATIENCE 2
-`endif
-  localparam int unsigned Patience = `PATIENCE;
-`ifndef SERVICE_BOUND
-  `define SERVICE_BOUND 255
-`endif
-  localparam int unsigned Bound = `SERVICE_BOUND;
-
-  typedef logic [7:0] age_t;
-
-  age_t [NumParts-1:0][JOB_SLOTS-1:0] age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_q <= '0;
-    end else begin
-      for (int p = 0; p < NumParts; p++) begin
-        for (int j = 0; j < JOB_SLOTS; j++) begin
-          if (part_reset_i[p] || !owed_q[p][j]) age_q[p][j] <= '0;
-          else if (age_q[p][j] != '1) age_q[p][j] <= age_q[p][j] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // The cycles that each neighbour has kept the queue manager waiting.
-  typedef logic [3:0] wait_t;
-
-  wait_t ar_wait;
-  wait_t aw_wait;
-  wait_t w_wait;
-  wait_t r_wait;
-  wait_t b_wait;
-  wait_t job_wait;
-  wait_t result_wait;
-  wait_t zero_ready_wait;
-  wait_t zero_done_wait;
-  wait_t [NumParts-1:0] pop_wait;
-  logic b_owed;
-
-  assign b_owed = b_count_q != aw_count_q && b_count_q != wlast_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_wait <= '0;
-      aw_wait <= '0;
-      w_wait <= '0;
-      r_wait <= '0;
-      b_wait <= '0;
-      job_wait <= '0;
-      result_wait <= '0;
-      zero_ready_wait <= '0;
-      zero_done_wait <= '0;
-      pop_wait <= '0;
-    end else begin
-      ar_wait <= (arvalid && !m_axi_arready_i) ? ar_wait + 1'b1 : '0;
-      aw_wait <= (awvalid && !m_axi_awready_i) ? aw_wait + 1'b1 : '0;
-      w_wait <= (wvalid && !m_axi_wready_i) ? w_wait + 1'b1 : '0;
-      r_wait <= (read_busy_q != '0 && !m_axi_rvalid_i) ? r_wait + 1'b1 : '0;
-      b_wait <= (b_owed && !m_axi_bvalid_i) ? b_wait + 1'b1 : '0;
-      job_wait <= (job_valid && !job_ready_i) ? job_wait + 1'b1 : '0;
-      result_wait <= (running_q != '0 && !result_valid_i) ? result_wait + 1'b1 : '0;
-      zero_ready_wait <= (key_zero_req.valid && !key_zero_ready_i) ? zero_ready_wait + 1'b1 : '0;
-      zero_done_wait <= (zero_sent_q && !key_zero_rsp_i.done) ? zero_done_wait + 1'b1 : '0;
-      for (int p = 0; p < NumParts; p++) begin
-        pop_wait[p] <= (ovf_count[p] != '0 && !ovf_pop_i[p]) ? pop_wait[p] + 1'b1 : '0;
-      end
-    end
-  end
-
-`ifdef LIVE
-  always_comb begin
-    if (ar_wait >= wait_t'(Patience)) assume (m_axi_arready_i);
-    if (aw_wait >= wait_t'(Patience)) assume (m_axi_awready_i);
-    if (w_wait >= wait_t'(Patience)) assume (m_axi_wready_i);
-    if (r_wait >= wait_t'(Patience)) assume (m_axi_rvalid_i);
-    if (b_wait >= wait_t'(Patience)) assume (m_axi_bvalid_i);
-    if (job_wait >= wait_t'(Patience)) assume (job_ready_i);
-    if (result_wait >= wait_t'(Patience)) assume (result_valid_i);
-    if (zero_ready_wait >= wait_t'(Patience)) assume (key_zero_ready_i);
-    if (zero_done_wait >= wait_t'(Patience)) assume (key_zero_rsp_i.done);
-    for (int p = 0; p < NumParts; p++) begin
-      if (pop_wait[p] >= wait_t'(Patience)) assume (ovf_pop_i[p]);
-    end
-  end
-`endif
-
-  // A retirement whose job came back from a core with result data that the writer put in host
-  // memory.
-  logic result_written;
-
-  assign result_written = retire_counted && head_from_guard && head_has_data && head_issued != '0
-      && retire.status == ST_OK;
 
   // WRITE ORDER
   // With one partition at quota one, a two-beat burst to the slot at CQ_TAIL is the record.
@@ -768,24 +663,6 @@ module qmgr_formal
     end
   end
 
-`endif
-
-`ifdef LIVE
-  for (genvar p = 0; p < NumParts; p++) begin : g_live_part
-    for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
-      always_comb begin
-        if (rst_ni) begin
-          completes_in_bound : assert (age_q[p][j] < age_t'(Bound));
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      staged_job_completed : cover (result_written);
-    end
-  end
 `endif
 
 `ifdef ONCE

@@ -26,7 +26,8 @@ module qmgr_order_formal
     input logic          [AXI_DATA_W-1:0] m_axi_rdata_i,
     input logic          [           1:0] m_axi_rresp_i,
     input logic                           m_axi_rlast_i,
-    input host_word_t                     host_word_i
+    input host_word_t                     host_word_i,
+    input logic          [           1:0] key_quiet_i
 );
 
   qmgr_formal u_harness (
@@ -53,7 +54,8 @@ module qmgr_order_formal
       .m_axi_rdata_i(m_axi_rdata_i),
       .m_axi_rresp_i(m_axi_rresp_i),
       .m_axi_rlast_i(m_axi_rlast_i),
-      .host_word_i(host_word_i)
+      .host_word_i(host_word_i),
+      .key_quiet_i(key_quiet_i)
   );
 
   localparam int unsigned NumParts = 2;

@@ -1,16 +1,16 @@
 # Queue manager proofs at one core, two partitions, rings of two to four entries and a quota of
 # one or two: exactly-once completion by induction with four windows, burst, hold and reset rules
 # by PDR, and with one window, window, write order and burst rules bounded with one partition
-# active, a trace to the first record on the ring, and covers. The bounded completion time is a
-# task of its own outside the formal run, because it does not finish within the time limit.
+# active, a trace to the first record on the ring, and covers. The completion bound is proved
+# stage by stage, each stage's unit alone by induction under the rules its neighbours prove.
 
 FORMAL_QMGR_BUILD := $(abspath $(BUILD))/formal/qmgr
 FORMAL_TASKS_qmgr := local once order reach cover
 
-.PHONY: formal-qmgr formal-qmgr-bound $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
+.PHONY: formal-qmgr $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
 formal-qmgr: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr))
 
-$(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr) bound): formal-qmgr-%:
+$(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr)): formal-qmgr-%:
 	@$(call formal_task,formal/qmgr,qmgr.sby,$*,$(FORMAL_QMGR_BUILD))
 
 # Window and write-order proof with four windows per partition, on the exactly-once harness.
@@ -22,13 +22,14 @@ formal-qmgr: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_order))
 $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_order)): formal-qmgr-%:
 	@$(call formal_task,formal/qmgr,qmgr_order.sby,$*,$(FORMAL_QMGR_BUILD))
 
-# Completion bound, outside the formal run: a trace to a job that stages operands and writes
-# result data, and the bound of every stage of a job and of the whole job, which PDR does not
-# close within the time limit.
-FORMAL_TASKS_qmgr_bound := staged stages
+# Stage bounds of the completion time, and covers of a job that stages operands and of one that
+# writes result data.
+FORMAL_TASKS_qmgr_stage := validate read stage offer zero writer stage_cover writer_cover
 
-.PHONY: formal-qmgr-completion $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_bound))
-formal-qmgr-completion: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_bound))
+formal-qmgr: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_stage))
 
-$(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_bound)): formal-qmgr-%:
-	@$(call formal_task,formal/qmgr,qmgr_bound.sby,$*,$(FORMAL_QMGR_BUILD))
+.PHONY: formal-qmgr-completion $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_stage))
+formal-qmgr-completion: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_stage))
+
+$(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_stage)): formal-qmgr-%:
+	@$(call formal_task,formal/qmgr,qmgr_stage.sby,$*,$(FORMAL_QMGR_BUILD))

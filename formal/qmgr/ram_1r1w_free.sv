@@ -1,4 +1,4 @@
-// Behavioral stand-in for the two-port RAM wrapper, free of the wrapper's SVA.
+// Behavioral stand-in for the two-port RAM wrapper in the stage proofs, free of the wrapper's SVA.
 module srg_ram_1r1w
   import srg_pkg::*;
 #(
@@ -14,16 +14,18 @@ module srg_ram_1r1w
     input  logic [        WIDTH-1:0] wdata_i
 );
 
-  // Host words (descriptors and staged operands) read back as any word the solver picks, as
-  // host memory gives them. This keeps the 2,048-word staging RAM out of the model.
+  // Host words read back as any word the solver picks, as host memory gives them.
   if (WIDTH == HOST_WORD_W) begin : g_host_words
+    (* anyseq *) logic [WIDTH-1:0] host_word;
+
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_o <= WIDTH'(qmgr_bound_formal.host_word_i);
+        rdata_o <= host_word;
       end
     end
   end else begin : g_memory
-    logic [WIDTH-1:0] memory[DEPTH];
+    // Packed, so the proofs can state invariants over every word.
+    logic [DEPTH-1:0][WIDTH-1:0] memory;
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin

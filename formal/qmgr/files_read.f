@@ -1,0 +1,6 @@
+srg_pkg.sv
+srg_core_pkg.sv
+srg_qmgr_pkg.sv
+srg_qmgr_window.sv
+srg_qmgr_read.sv
+qmgr_read_bound.sv

@@ -1,0 +1,7 @@
+srg_pkg.sv
+srg_core_pkg.sv
+srg_qmgr_pkg.sv
+srg_qmgr_window.sv
+srg_qmgr_stage.sv
+ram_1r1w_free.sv
+qmgr_stage_bound.sv
