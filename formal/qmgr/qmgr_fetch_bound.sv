@@ -3,17 +3,17 @@ module qmgr_fetch_bound
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic      [1:0]                       paused_i,
-    input ring_idx_t [1:0]                       sq_head_i,
-    input ring_idx_t [1:0]                       cq_tail_i,
-    input ring_idx_t [1:0]                       sq_tail_i,
-    input ring_idx_t [1:0]                       cq_head_i,
-    input logic      [1:0][QUOTA_W-1:0]          ovf_count_i,
+    input logic                                     clk_i,
+    input logic      [1:0]                          paused_i,
+    input ring_idx_t [1:0]                          sq_head_i,
+    input ring_idx_t [1:0]                          cq_tail_i,
+    input ring_idx_t [1:0]                          sq_tail_i,
+    input ring_idx_t [1:0]                          cq_head_i,
+    input logic      [1:0][            QUOTA_W-1:0] ovf_count_i,
     input logic      [1:0][$clog2(JOB_SLOTS+1)-1:0] inflight_i,
-    input logic      [1:0]                       desc_busy_i,
-    input logic      [1:0][JOB_SLOTS-1:0]        free_i,
-    input logic                                  desc_ready_i
+    input logic      [1:0]                          desc_busy_i,
+    input logic      [1:0][          JOB_SLOTS-1:0] free_i,
+    input logic                                     desc_ready_i
 );
 
   localparam int unsigned NumParts = 2;
@@ -121,7 +121,8 @@ module qmgr_fetch_bound
       sq_head_q  <= '0;
     end else begin
       sq_head_q <= sq_head_i;
-      for (int p = 0; p < NumParts; p++) fetching_q[p] <= fetch_valid && fetch_part == part_id_t'(p);
+      for (int p = 0; p < NumParts; p++)
+      fetching_q[p] <= fetch_valid && fetch_part == part_id_t'(p);
     end
   end
 
@@ -157,10 +158,12 @@ module qmgr_fetch_bound
       if (hold_q) begin
         descriptor_request_held : assert (desc_valid && desc_cmd == cmd_q);
       end
-      descriptor_request_legal : assert (!desc_valid || (desc_cmd.part < NumParts
+      descriptor_request_legal :
+      assert (!desc_valid || (desc_cmd.part < NumParts
           && desc_cmd.len == 8'(DESC_WORDS - 1) && desc_cmd.job == fetch_job
           && desc_cmd.part == fetch_part));
-      take_legal : assert (!take.valid || (take.part < NumParts && !desc_busy_i[take.part[0]]
+      take_legal :
+      assert (!take.valid || (take.part < NumParts && !desc_busy_i[take.part[0]]
           && 5'(inflight_i[take.part[0]]) + 5'(ovf_count_i[take.part[0]])
           < 5'(quota[take.part[0]]) && free_i[take.part[0]][take.job]));
       fetch_known : assert (!fetch_valid || fetch_part < NumParts);

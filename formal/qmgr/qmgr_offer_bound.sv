@@ -3,14 +3,14 @@ module qmgr_offer_bound
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rec_valid_i,
-    input part_id_t                     rec_part_i,
-    input job_idx_t                     rec_job_i,
-    input job_rec_t                     rec_i,
+    input logic                             clk_i,
+    input logic                             rec_valid_i,
+    input part_id_t                         rec_part_i,
+    input job_idx_t                         rec_job_i,
+    input job_rec_t                         rec_i,
     input stage_addr_t [1:0][JOB_SLOTS-1:0] stage_base_i,
-    input logic        [1:0][JOB_SLOTS-1:0] arrive_i,  // an entry finishes staging
-    input logic                         job_ready_i
+    input logic        [1:0][JOB_SLOTS-1:0] arrive_i,      // an entry finishes staging
+    input logic                             job_ready_i
 );
 
   localparam int unsigned NumParts = 2;
@@ -44,9 +44,9 @@ module qmgr_offer_bound
   // JOB TABLE
   // An entry is ready until the hand-off takes it, and it comes back no sooner than the table can
   // move it through the states from JOB_RUN to JOB_READY.
-  logic [NumParts-1:0][JOB_SLOTS-1:0] ready_q;
-  age_t [NumParts-1:0][JOB_SLOTS-1:0] away_q;
-  job_ref_t                           take;
+  logic     [NumParts-1:0][JOB_SLOTS-1:0] ready_q;
+  age_t     [NumParts-1:0][JOB_SLOTS-1:0] away_q;
+  job_ref_t                               take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,7 +155,8 @@ module qmgr_offer_bound
           // progress invariants
           owed_or_ready : assert (!(owed_q[p][j] && ready_q[p][j]));
           owed_is_away : assert (!owed_q[p][j] || away_q[p][j] == hand_q[p][j]);
-          owed_in_offer : assert (!owed_q[p][j] || (dut.offer_load_q && dut.offer_part_q == p
+          owed_in_offer :
+          assert (!owed_q[p][j] || (dut.offer_load_q && dut.offer_part_q == p
               && dut.offer_job_q == j && hand_q[p][j] == 0) || (dut.job_valid_q
               && dut.job_q.part == p && dut.job_q.job_id == j && hand_q[p][j] >= 1
               && hand_q[p][j] <= job_wait_q + 1));
@@ -166,17 +167,20 @@ module qmgr_offer_bound
 
   always_comb begin
     if (rst_ni) begin
-      offer_loaded_owed : assert (!dut.offer_load_q
-          || owed_q[dut.offer_part_q[0]][dut.offer_job_q[0]]);
-      offer_valid_owed : assert (!dut.job_valid_q || owed_q[dut.job_q.part[0]][dut.job_q.job_id[0]]);
-      offer_parts : assert (dut.offer_part_q < NumParts && dut.offer_job_q < Tracked
+      offer_loaded_owed :
+      assert (!dut.offer_load_q || owed_q[dut.offer_part_q[0]][dut.offer_job_q[0]]);
+      offer_valid_owed :
+      assert (!dut.job_valid_q || owed_q[dut.job_q.part[0]][dut.job_q.job_id[0]]);
+      offer_parts :
+      assert (dut.offer_part_q < NumParts && dut.offer_job_q < Tracked
           && dut.job_q.part < NumParts && dut.job_q.job_id < Tracked && dut.ready_rr_q < NumParts);
-      offer_one : assert (!(dut.offer_load_q && dut.job_valid_q && dut.offer_part_q == dut.job_q.part
+      offer_one :
+      assert (!(dut.offer_load_q && dut.job_valid_q && dut.offer_part_q == dut.job_q.part
           && 4'(dut.offer_job_q) == dut.job_q.job_id));
-      spare_free : assert (ready_q[0][JOB_SLOTS-1:Tracked] == '0
-          && ready_q[1][JOB_SLOTS-1:Tracked] == '0);
-      job_wait_legal : assert (job_wait_q <= age_t'(Patience) && (dut.job_valid_q
-          || job_wait_q == 0));
+      spare_free :
+      assert (ready_q[0][JOB_SLOTS-1:Tracked] == '0 && ready_q[1][JOB_SLOTS-1:Tracked] == '0);
+      job_wait_legal :
+      assert (job_wait_q <= age_t'(Patience) && (dut.job_valid_q || job_wait_q == 0));
     end
   end
 

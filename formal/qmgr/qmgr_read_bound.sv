@@ -3,17 +3,17 @@ module qmgr_read_bound
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  desc_valid_i,
-    input read_cmd_t             desc_cmd_i,
-    input logic                  opnd_valid_i,
-    input read_cmd_t             opnd_cmd_i,
-    input logic                  m_axi_arready_i,
-    input logic                  m_axi_rvalid_i,
-    input logic [  AXI_ID_W-1:0] m_axi_rid_i,
-    input logic [AXI_DATA_W-1:0] m_axi_rdata_i,
-    input logic [           1:0] m_axi_rresp_i,
-    input logic                  m_axi_rlast_i
+    input logic                       clk_i,
+    input logic                       desc_valid_i,
+    input read_cmd_t                  desc_cmd_i,
+    input logic                       opnd_valid_i,
+    input read_cmd_t                  opnd_cmd_i,
+    input logic                       m_axi_arready_i,
+    input logic                       m_axi_rvalid_i,
+    input logic      [  AXI_ID_W-1:0] m_axi_rid_i,
+    input logic      [AXI_DATA_W-1:0] m_axi_rdata_i,
+    input logic      [           1:0] m_axi_rresp_i,
+    input logic                       m_axi_rlast_i
 );
 
   localparam int unsigned NumParts = 2;
@@ -57,16 +57,16 @@ module qmgr_read_bound
   always_ff @(posedge clk_i) windows <= windows;
 
   // DEVICE
-  logic                desc_ready;
-  logic                opnd_ready;
-  read_beat_t          beat;
-  read_done_t          done;
-  logic [NumParts-1:0] part_busy;
-  logic                arvalid;
-  id_t                 arid;
-  axi_addr_t           araddr;
-  logic [7:0]          arlen;
-  logic                rready;
+  logic                      desc_ready;
+  logic                      opnd_ready;
+  read_beat_t                beat;
+  read_done_t                done;
+  logic       [NumParts-1:0] part_busy;
+  logic                      arvalid;
+  id_t                       arid;
+  axi_addr_t                 araddr;
+  logic       [         7:0] arlen;
+  logic                      rready;
 
   srg_qmgr_read #(
       .CFG(CFG)
@@ -101,24 +101,24 @@ module qmgr_read_bound
   // The fetch holds a descriptor read until it is granted, for one job of a partition whose last
   // descriptor read has been reported done. Staging holds an operand burst of at most 16 beats
   // until it is granted.
-  logic            desc_hold_q;
-  read_cmd_t       desc_cmd_q;
-  logic            opnd_hold_q;
-  read_cmd_t       opnd_cmd_q;
-  logic [NumParts-1:0] desc_out_q;  // a descriptor read granted and not yet done
+  logic                     desc_hold_q;
+  read_cmd_t                desc_cmd_q;
+  logic                     opnd_hold_q;
+  read_cmd_t                opnd_cmd_q;
+  logic      [NumParts-1:0] desc_out_q;  // a descriptor read granted and not yet done
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_hold_q <= 1'b0;
-      desc_cmd_q <= '0;
+      desc_cmd_q  <= '0;
       opnd_hold_q <= 1'b0;
-      opnd_cmd_q <= '0;
-      desc_out_q <= '0;
+      opnd_cmd_q  <= '0;
+      desc_out_q  <= '0;
     end else begin
       desc_hold_q <= desc_valid_i && !desc_ready;
-      desc_cmd_q <= desc_cmd_i;
+      desc_cmd_q  <= desc_cmd_i;
       opnd_hold_q <= opnd_valid_i && !opnd_ready;
-      opnd_cmd_q <= opnd_cmd_i;
+      opnd_cmd_q  <= opnd_cmd_i;
       if (done.valid && done.desc) desc_out_q[done.part[0]] <= 1'b0;
       if (desc_ready) desc_out_q[desc_cmd_i.part[0]] <= 1'b1;
     end
@@ -191,7 +191,7 @@ module qmgr_read_bound
       if (grant) begin
         busy_q[grant_id] <= 1'b1;
         left_q[grant_id] <= beats_t'(desc_ready ? desc_cmd_i.len : opnd_cmd_i.len) + 1'b1;
-        age_q[grant_id] <= '0;
+        age_q[grant_id]  <= '0;
         rank_q[grant_id] <= rank_t'(count - 5'(r_done));
       end
       ar_wait_q <= (arvalid && !m_axi_arready_i) ? ar_wait_q + 1'b1 : '0;
@@ -237,6 +237,7 @@ module qmgr_read_bound
   age_t [NumParts-1:0][Tracked-1:0]      since_q;
   age_t                                  desc_wait_q;
   age_t                                  opnd_wait_q;
+  age_t                                  free_wait_q;  // waited with an operand ID free
   age_t                                  done_age_q;  // age of the burst whose done is reported
   age_t [NumParts-1:0]                   desc_age_q;
 
@@ -246,11 +247,13 @@ module qmgr_read_bound
       since_q <= '0;
       desc_wait_q <= '0;
       opnd_wait_q <= '0;
+      free_wait_q <= '0;
       done_age_q <= '0;
       desc_age_q <= '0;
     end else begin
       desc_wait_q <= (desc_valid_i && !desc_ready) ? desc_wait_q + 1'b1 : '0;
       opnd_wait_q <= (opnd_valid_i && !opnd_ready) ? opnd_wait_q + 1'b1 : '0;
+      free_wait_q <= (opnd_valid_i && !opnd_ready && dut.opnd_id_free) ? free_wait_q + 1'b1 : '0;
       for (int i = 0; i < READ_IDS; i++) begin
         if (r_done && m_axi_rid_i == id_t'(i)) done_age_q <= age_q[i] + 1'b1;
       end
@@ -261,8 +264,7 @@ module qmgr_read_bound
           logic inc;
           logic dec;
           inc = opnd_ready && opnd_cmd_i.part == part_id_t'(p) && opnd_cmd_i.job == job_idx_t'(j);
-          dec = done.valid && !done.desc && done.part == part_id_t'(p)
-              && done.job == job_idx_t'(j);
+          dec = done.valid && !done.desc && done.part == part_id_t'(p) && done.job == job_idx_t'(j);
           owed_q[p][j] <= owed_q[p][j] + 5'(inc) - 5'(dec);
           if (inc) since_q[p][j] <= '0;
           else if (since_q[p][j] != '1) since_q[p][j] <= since_q[p][j] + 1'b1;
@@ -276,7 +278,8 @@ module qmgr_read_bound
     for (genvar j = 0; j < Tracked; j++) begin : g_job
       always_comb begin
         if (rst_ni) begin
-          operands_done_in_bound : assert (owed_q[p][j] == '0 || since_q[p][j] <= age_t'(BoundBurst));
+          operands_done_in_bound :
+          assert (owed_q[p][j] == '0 || since_q[p][j] <= age_t'(BoundBurst));
         end
       end
     end
@@ -284,8 +287,8 @@ module qmgr_read_bound
     always_comb begin
       if (rst_ni) begin
         descriptor_done_in_bound : assert (!desc_out_q[p] || desc_age_q[p] <= age_t'(BoundBurst));
-        done_only_owed : assert (!(done.valid && done.desc && done.part == part_id_t'(p))
-            || desc_out_q[p]);
+        done_only_owed :
+        assert (!(done.valid && done.desc && done.part == part_id_t'(p)) || desc_out_q[p]);
       end
     end
   end
@@ -294,9 +297,11 @@ module qmgr_read_bound
     if (rst_ni) begin
       descriptor_granted_in_bound : assert (desc_wait_q < age_t'(BoundDesc));
       operand_granted_in_bound : assert (opnd_wait_q < age_t'(BoundOperand));
-      grant_only_asked : assert ((!desc_ready || desc_valid_i) && (!opnd_ready || opnd_valid_i)
+      grant_only_asked :
+      assert ((!desc_ready || desc_valid_i) && (!opnd_ready || opnd_valid_i)
           && !(desc_ready && opnd_ready));
-      operand_done_owed : assert (!(done.valid && !done.desc) || done.part >= NumParts
+      operand_done_owed :
+      assert (!(done.valid && !done.desc) || done.part >= NumParts
           || done.job >= Tracked || owed_q[done.part[0]][done.job[0]] != '0);
     end
   end
@@ -306,12 +311,27 @@ module qmgr_read_bound
   // answered in time.
   always_comb begin
     if (rst_ni) begin
-      waits_legal : assert (ar_wait_q <= age_t'(Patience) && gap_q <= age_t'(Patience)
+      waits_legal :
+      assert (ar_wait_q <= age_t'(Patience) && gap_q <= age_t'(Patience)
           && (arvalid || ar_wait_q == '0) && (head_accepted || gap_q == '0));
-      ar_is_last : assert (!arvalid || (busy_q[arid] && 5'(rank_q[arid]) == count - 1'b1
+      ar_is_last :
+      assert (!arvalid || (busy_q[arid] && 5'(rank_q[arid]) == count - 1'b1
           && arlen == 8'(left_q[arid] - 1'b1)));
+      // A request that can be granted is granted once the address register is free and the
+      // other requester has had its turn.
+      desc_wait_in_time :
+      assert (!desc_valid_i || 16'(desc_wait_q)
+          + (arvalid ? 16'(Patience) - 16'(ar_wait_q) + 16'd1 : 16'd0)
+          + (dut.prefer_desc_q ? 16'd0 : 16'(Patience + 2)) <= 16'(2 * Patience + 3));
+      free_wait_in_time :
+      assert (!opnd_valid_i || !dut.opnd_id_free || (16'(free_wait_q)
+          + (arvalid ? 16'(Patience) - 16'(ar_wait_q) + 16'd1 : 16'd0)
+          + (dut.prefer_desc_q ? 16'(Patience + 2) : 16'd0) <= 16'(2 * Patience + 3)
+          && 16'(opnd_wait_q) <= 16'(BoundBurst) + 16'(free_wait_q)));
+      free_wait_only_free : assert (free_wait_q == '0 || (opnd_valid_i && dut.opnd_id_free));
       ready_after_reset : assert (dut.ready_q || (count == '0 && !arvalid));
-      done_report : assert (!done.valid || (done_age_q <= age_t'(BoundBurst)
+      done_report :
+      assert (!done.valid || (done_age_q <= age_t'(BoundBurst)
           && (done.desc ? desc_age_q[done.part[0]] <= done_age_q
           : since_q[done.part[0]][done.job[0]] <= done_age_q)));
     end
@@ -322,11 +342,13 @@ module qmgr_read_bound
       if (rst_ni) begin
         busy_tracked : assert (busy_q[i] == dut.tracker_q[i].valid);
         if (i < int'(OPND_ID_BASE)) begin
-          descriptor_id : assert (!busy_q[i] || (i < NumParts && dut.tracker_q[i].desc
+          descriptor_id :
+          assert (!busy_q[i] || (i < NumParts && dut.tracker_q[i].desc
               && dut.tracker_q[i].part == part_id_t'(i) && left_q[i] <= 5'(DESC_WORDS)
               && desc_out_q[i] && desc_age_q[i] == age_q[i]));
         end else begin
-          operand_id : assert (!busy_q[i] || (!dut.tracker_q[i].desc
+          operand_id :
+          assert (!busy_q[i] || (!dut.tracker_q[i].desc
               && dut.tracker_q[i].part < NumParts && dut.tracker_q[i].job < Tracked
               && since_q[dut.tracker_q[i].part[0]][dut.tracker_q[i].job[0]] <= age_q[i]
               && opnd_wait_q <= age_q[i]));
@@ -349,7 +371,8 @@ module qmgr_read_bound
   for (genvar p = 0; p < NumParts; p++) begin : g_part_queue
     always_comb begin
       if (rst_ni) begin
-        desc_out_busy : assert (desc_out_q[p] == (busy_q[p]
+        desc_out_busy :
+        assert (desc_out_q[p] == (busy_q[p]
             || (done.valid && done.desc && done.part == part_id_t'(p))));
       end
     end
@@ -365,7 +388,8 @@ module qmgr_read_bound
           end
         end
         if (rst_ni) begin
-          owed_queued : assert (owed_q[p][j] == queued + 5'(done.valid && !done.desc
+          owed_queued :
+          assert (owed_q[p][j] == queued + 5'(done.valid && !done.desc
               && done.part == part_id_t'(p) && done.job == job_idx_t'(j)));
         end
       end

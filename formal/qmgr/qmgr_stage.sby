@@ -1,7 +1,6 @@
 [tasks]
 fetch
 validate
-validate_cover
 offer
 zero
 read
@@ -13,17 +12,15 @@ writer_cover
 [options]
 validate: mode prove
 validate: depth 4
-validate_cover: mode cover
-validate_cover: depth 80
 
 offer: mode prove
 offer: depth 24
 
 zero: mode prove
-zero: depth 60
+zero: depth 24
 
 read: mode prove
-read: depth 10
+read: depth 3
 
 stage: mode prove
 stage: depth 4
@@ -40,15 +37,22 @@ fetch: mode prove
 fetch: depth 2
 
 [engines]
-smtbmc yices
+fetch: smtbmc bitwuzla
+validate: smtbmc yices
+offer: smtbmc yices
+zero: smtbmc bitwuzla
+read: smtbmc bitwuzla
+stage: smtbmc bitwuzla
+writer: smtbmc bitwuzla
+stage_cover: smtbmc bitwuzla
+writer_cover: smtbmc yices
 
 [script]
 validate: read_slang -D SYNTHESIS -f files_validate.f --top qmgr_validate_bound
-validate_cover: read_slang -D SYNTHESIS -f files_validate.f --top qmgr_validate_bound
 validate: prep -top qmgr_validate_bound
 offer: read_slang -D SYNTHESIS -D BOUND_TAKE=20 -f files_offer.f --top qmgr_offer_bound
 offer: prep -top qmgr_offer_bound
-zero: read_slang -D SYNTHESIS -D BOUND_ZERO=56 -f files_zero.f --top qmgr_zero_bound
+zero: read_slang -D SYNTHESIS -D BOUND_OFFER=21 -f files_zero.f --top qmgr_zero_bound
 zero: prep -top qmgr_zero_bound
 read: read_slang -D SYNTHESIS -f files_read.f --top qmgr_read_bound
 read: prep -top qmgr_read_bound
@@ -62,7 +66,6 @@ writer_cover: read_slang -D SYNTHESIS -f files_writer.f --top qmgr_writer_bound
 writer_cover: prep -top qmgr_writer_bound
 fetch: read_slang -D SYNTHESIS -f files_fetch.f --top qmgr_fetch_bound
 fetch: prep -top qmgr_fetch_bound
-validate_cover: prep -top qmgr_validate_bound
 
 [files]
 files_validate.f

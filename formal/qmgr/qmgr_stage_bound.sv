@@ -3,16 +3,16 @@ module qmgr_stage_bound
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rec_valid_i,
-    input part_id_t                              rec_part_i,
-    input job_idx_t                              rec_job_i,
-    input job_rec_t                              rec_i,
-    input logic        [1:0][JOB_SLOTS-1:0]      pend_i,  // an entry becomes pending
-    input logic        [1:0][JOB_SLOTS-1:0]      free_i,
-    input logic                                  opnd_ready_i,
-    input read_beat_t                            beat_i,
-    input read_done_t                            done_i
+    input logic                            clk_i,
+    input logic                            rec_valid_i,
+    input part_id_t                        rec_part_i,
+    input job_idx_t                        rec_job_i,
+    input job_rec_t                        rec_i,
+    input logic       [1:0][JOB_SLOTS-1:0] pend_i,        // an entry becomes pending
+    input logic       [1:0][JOB_SLOTS-1:0] free_i,
+    input logic                            opnd_ready_i,
+    input read_beat_t                      beat_i,
+    input read_done_t                      done_i
 );
 
   localparam int unsigned NumParts = 2;
@@ -69,7 +69,7 @@ module qmgr_stage_bound
   logic        [NumParts-1:0]                busy;
   logic                                      opnd_valid;
   read_cmd_t                                 opnd_cmd;
-  stage_rsp_t  [0:0]                         stage_rsp;
+  stage_rsp_t  [         0:0]                stage_rsp;
   stage_rsp_t                                shared_rsp;
 
   srg_qmgr_stage #(
@@ -113,7 +113,7 @@ module qmgr_stage_bound
     if (!rst_ni) begin
       pending_q <= '0;
       checked_q <= '0;
-      staged_q <= '0;
+      staged_q  <= '0;
       written_q <= '0;
     end else begin
       for (int p = 0; p < NumParts; p++) begin
@@ -273,8 +273,8 @@ module qmgr_stage_bound
     for (genvar j = 0; j < Tracked; j++) begin : g_job
       always_comb begin
         if (rst_ni) begin
-          finished_in_bound : assert (!staged_q[p][j] || finished[p][j]
-              || staged_age_q[p][j] < age_t'(BoundFinish));
+          finished_in_bound :
+          assert (!staged_q[p][j] || finished[p][j] || staged_age_q[p][j] < age_t'(BoundFinish));
         end
       end
     end
@@ -290,7 +290,8 @@ module qmgr_stage_bound
   always_comb begin
     if (rst_ni) begin
       issued_in_bound : assert (dut.state_q == 2'd0 || issue_age_q < age_t'(BoundIssue));
-      operand_request_legal : assert (!opnd_valid || (opnd_cmd.part < NumParts
+      operand_request_legal :
+      assert (!opnd_valid || (opnd_cmd.part < NumParts
           && opnd_cmd.job < Tracked && opnd_cmd.len < 8'(MAX_BURST_BEATS)));
     end
   end
@@ -317,7 +318,8 @@ module qmgr_stage_bound
 
   always_comb begin
     if (rst_ni) begin
-      operands_staged : cover (staged_q[0][0] && finished[0][0] && status[0][0] == ST_OK
+      operands_staged :
+      cover (staged_q[0][0] && finished[0][0] && status[0][0] == ST_OK
           && data_staged_q[0][0] && dut.issued_q[0][0]);
     end
   end
@@ -331,17 +333,20 @@ module qmgr_stage_bound
 
   always_comb begin
     if (rst_ni) begin
-      issuer_legal : assert (dut.state_q != 2'd3 && dut.src_q <= 2'd2 && dut.part_q < NumParts
+      issuer_legal :
+      assert (dut.state_q != 2'd3 && dut.src_q <= 2'd2 && dut.part_q < NumParts
           && dut.job_q < Tracked && dut.rr_q < NumParts);
-      issuer_staged : assert (dut.state_q == 2'd0 || (staged_q[dut.part_q[0]][dut.job_q]
+      issuer_staged :
+      assert (dut.state_q == 2'd0 || (staged_q[dut.part_q[0]][dut.job_q]
           && dut.rr_q == dut.part_q));
       load_at_start : assert (dut.state_q != 2'd1 || issue_age_q == '0);
-      issue_in_time : assert (dut.state_q != 2'd2
+      issue_in_time :
+      assert (dut.state_q != 2'd2
           || age_t'(issue_age_q) + age_t'(issue_due) <= age_t'(BoundIssue) + age_t'(opnd_wait_q));
       wait_only_valid : assert (opnd_wait_q == '0 || opnd_valid);
-      issuer_written : assert (dut.state_q == 2'd0
-          || written_q[dut.part_q[0]][dut.job_q]);
-      source_words : assert (dut.state_q != 2'd2 || (10'(dut.src_words_q[0])
+      issuer_written : assert (dut.state_q == 2'd0 || written_q[dut.part_q[0]][dut.job_q]);
+      source_words :
+      assert (dut.state_q != 2'd2 || (10'(dut.src_words_q[0])
           + 10'(dut.src_words_q[1]) + 10'(dut.src_words_q[2]) <= 10'(STAGE_WORDS)
           && dut.src_words_q[3] == '0 && (dut.src_words_q[0] == '0 || dut.src_addr_q[0][2:0] == '0)
           && (dut.src_words_q[1] == '0 || dut.src_addr_q[1][2:0] == '0)
@@ -359,7 +364,8 @@ module qmgr_stage_bound
 
       always_comb begin
         if (rst_ni) begin
-          record_fits : assert (!written_q[p][j]
+          record_fits :
+          assert (!written_q[p][j]
               || (10'(dut.u_opnd_ram.g_memory.memory[Entry][23:16])
               + 10'(dut.u_opnd_ram.g_memory.memory[Entry][15:8])
               + 10'(dut.u_opnd_ram.g_memory.memory[Entry][7:0]) <= 10'(STAGE_WORDS)
@@ -370,7 +376,8 @@ module qmgr_stage_bound
               && (dut.u_opnd_ram.g_memory.memory[Entry][23:16] == '0
               || dut.u_opnd_ram.g_memory.memory[Entry][106:104] == '0)));
           if (j >= Tracked) begin
-            spare_free : assert (!pending_q[p][j] && !staged_q[p][j] && !checked_q[p][j]
+            spare_free :
+            assert (!pending_q[p][j] && !staged_q[p][j] && !checked_q[p][j]
                 && !written_q[p][j] && !dut.held_q[p][j]);
           end else begin
             checked_written : assert ((!checked_q[p][j] && !staged_q[p][j]) || written_q[p][j]);
@@ -379,13 +386,14 @@ module qmgr_stage_bound
             held_staged : assert (!dut.held_q[p][j] || staged_q[p][j]);
             owed_matches : assert (!staged_q[p][j] || dut.outstanding_q[p][j] == owed_q[p][j]);
             owed_staged : assert (staged_q[p][j] || owed_q[p][j] == '0);
-            issuing_not_issued : assert (!on_issuer || (!dut.issued_q[p][j]
-                && staged_age_q[p][j] == issue_age_q));
+            issuing_not_issued :
+            assert (!on_issuer || (!dut.issued_q[p][j] && staged_age_q[p][j] == issue_age_q));
             unissued_on_issuer : assert (!staged_q[p][j] || dut.issued_q[p][j] || on_issuer);
-            issued_age : assert (!staged_q[p][j] || !dut.issued_q[p][j] || owed_q[p][j] == '0
+            issued_age :
+            assert (!staged_q[p][j] || !dut.issued_q[p][j] || owed_q[p][j] == '0
                 || staged_age_q[p][j] <= since_q[p][j] + age_t'(BoundIssue));
-            issue_owed : assert (!on_issuer || since_q[p][j] <= staged_age_q[p][j]
-                || owed_q[p][j] == '0);
+            issue_owed :
+            assert (!on_issuer || since_q[p][j] <= staged_age_q[p][j] || owed_q[p][j] == '0);
           end
         end
       end
@@ -393,12 +401,15 @@ module qmgr_stage_bound
 
     always_comb begin
       if (rst_ni) begin
-        eligible_busy_own : assert (!dut.eligible[p] || dut.state_q == 2'd0
+        eligible_busy_own :
+        assert (!dut.eligible[p] || dut.state_q == 2'd0
             || dut.part_q != part_id_t'(p) || eligible_age_q[p] <= issue_age_q + 1'b1);
-        eligible_busy_other : assert (!dut.eligible[p] || dut.state_q == 2'd0
+        eligible_busy_other :
+        assert (!dut.eligible[p] || dut.state_q == 2'd0
             || dut.part_q == part_id_t'(p)
             || eligible_age_q[p] <= issue_age_q + age_t'(BoundIssue + 2));
-        eligible_idle : assert (!dut.eligible[p] || dut.state_q != 2'd0
+        eligible_idle :
+        assert (!dut.eligible[p] || dut.state_q != 2'd0
             || eligible_age_q[p] <= age_t'(dut.rr_q == part_id_t'(p) ? BoundIssue + 1
             : 2 * BoundIssue + 2));
       end

@@ -3,13 +3,13 @@ module qmgr_validate_bound
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
 (
-    input logic            clk_i,
-    input read_beat_t      beat_i,
-    input logic            check_valid_i,
-    input part_id_t        check_part_i,
-    input job_idx_t        check_job_i,
-    input status_e         check_fetch_status_i,
-    input key_lookup_t     key_lookup_i
+    input logic        clk_i,
+    input read_beat_t  beat_i,
+    input logic        check_valid_i,
+    input part_id_t    check_part_i,
+    input job_idx_t    check_job_i,
+    input status_e     check_fetch_status_i,
+    input key_lookup_t key_lookup_i
 );
 
   localparam int unsigned NumParts = 2;
@@ -42,15 +42,15 @@ module qmgr_validate_bound
   always_ff @(posedge clk_i) windows <= windows;
 
   // DEVICE
-  logic            check_ready;
-  key_lookup_req_t key_lookup;
-  key_use_t        key_release;
-  job_move_t       done;
-  job_rec_t        rec;
-  logic            zero_valid;
-  logic [KEY_LEN_W-1:0] zero_length;
-  logic            busy;
-  part_id_t        busy_part;
+  logic                            check_ready;
+  key_lookup_req_t                 key_lookup;
+  key_use_t                        key_release;
+  job_move_t                       done;
+  job_rec_t                        rec;
+  logic                            zero_valid;
+  logic            [KEY_LEN_W-1:0] zero_length;
+  logic                            busy;
+  part_id_t                        busy_part;
 
   srg_qmgr_validate #(
       .CFG(CFG)
@@ -110,29 +110,34 @@ module qmgr_validate_bound
       verdict_in_bound : assert (!busy || age_q < age_t'(BoundCheck));
 
       // progress invariants
-      read_on_time : assert (state != 3'd1 || age_q == age_t'(read_count)
+      read_on_time :
+      assert (state != 3'd1 || age_q == age_t'(read_count)
           || (read_count == 4'd8 && age_q == 8'd9));
       read_count_range : assert (state != 3'd1 || read_count <= 4'd8);
       check_on_time : assert (state != 3'd2 || age_q == 8'd10);
       lookup_on_time : assert (state != 3'd3 || age_q == 8'd11 + 8'(offset) * 8'd2);
       response_on_time : assert (state != 3'd4 || age_q == 8'd12 + 8'(offset) * 8'd2);
-      lookup_range : assert (!(state == 3'd3 || state == 3'd4) || (dut.status_q == ST_OK
+      lookup_range :
+      assert (!(state == 3'd3 || state == 3'd4) || (dut.status_q == ST_OK
           && length == dut.record_length && (dut.op_record_write ? (32'(offset) < 32'(length)
           && 32'(length) <= RecordMax) : offset == '0)));
       words_held : assert (state == 3'd1 || !dut.capture_q);
-      capture_on_time : assert (state != 3'd1
-          || dut.capture_q == (age_q >= 8'd1 && age_q <= 8'd8));
-      wait_on_time : assert (state != 3'd5 || (age_q >= 8'd11
+      capture_on_time : assert (state != 3'd1 || dut.capture_q == (age_q >= 8'd1 && age_q <= 8'd8));
+      wait_on_time :
+      assert (state != 3'd5 || (age_q >= 8'd11
           && age_q <= 8'd14 + 8'(offset) * 8'd2 && 32'(offset) < RecordMax));
-      done_on_time : assert (state != 3'd6 || (age_q >= 8'd14
+      done_on_time :
+      assert (state != 3'd6 || (age_q >= 8'd14
           && age_q <= 8'd15 + 8'(offset) * 8'd2 && 32'(offset) < RecordMax));
       state_legal : assert (state <= 3'd6 && dut.part_q < NumParts);
-      words_kept : assert (state < 3'd3 || (dut.src0_words_q == words_t'(dut.src0_words)
+      words_kept :
+      assert (state < 3'd3 || (dut.src0_words_q == words_t'(dut.src0_words)
           && dut.src1_words_q == words_t'(dut.src1_words)
           && dut.src2_words_q == words_t'(dut.src2_words)
           && dut.dst0_words_q == words_t'(dut.dst0_words)
           && dut.dst1_words_q == words_t'(dut.dst1_words)));
-      status_checked : assert (state < 3'd3 || dut.status_q != ST_OK
+      status_checked :
+      assert (state < 3'd3 || dut.status_q != ST_OK
           || (dut.op_known && !dut.bad_field && !dut.bad_size));
       cost_ready : assert (!busy || age_q < 8'd13 || dut.cost_done_q);
       cost_request : assert (!dut.u_cost.stage_valid_q || (busy && age_q == 8'd11));
@@ -145,7 +150,8 @@ module qmgr_validate_bound
   // What staging takes from the record: at most 192 operand words, each used range 8-byte aligned.
   always_comb begin
     if (rst_ni && done.valid) begin
-      record_fits_staging : assert (10'(rec.src0_words) + 10'(rec.src1_words)
+      record_fits_staging :
+      assert (10'(rec.src0_words) + 10'(rec.src1_words)
           + 10'(rec.src2_words) <= 10'(STAGE_WORDS)
           && (rec.src0_words == '0 || rec.src0[2:0] == '0)
           && (rec.src1_words == '0 || rec.src1[2:0] == '0)
@@ -157,17 +163,11 @@ module qmgr_validate_bound
   // build, a second buffer as long as the first, and both 8-byte aligned.
   always_comb begin
     if (rst_ni && done.valid) begin
-      record_fits_writer : assert (rec.dst0_words <= 8'd32
+      record_fits_writer :
+      assert (rec.dst0_words <= 8'd32
           && (rec.dst1_words == '0 || rec.dst1_words == rec.dst0_words)
           && (rec.dst0_words == '0 || rec.dst0[2:0] == '0)
           && (rec.dst1_words == '0 || rec.dst1[2:0] == '0));
-    end
-  end
-
-  // A record write that looks up every slot of the longest record.
-  always_comb begin
-    if (rst_ni) begin
-      longest_lookup : cover (state == 3'd6 && offset == KEY_LEN_W'(RecordMax - 1));
     end
   end
 

@@ -5,14 +5,14 @@ module qmgr_writer_bound
   import srg_qmgr_writer_pkg::*;
 (
     input logic                            clk_i,
-    input ring_idx_t     [1:0]             cq_tail_i,
-    input logic          [1:0]             divert_i,
+    input ring_idx_t  [1:0]                cq_tail_i,
+    input logic       [1:0]                divert_i,
     input logic                            rec_valid_i,
     input part_id_t                        rec_part_i,
     input job_idx_t                        rec_job_i,
     input job_rec_t                        rec_i,
-    input logic          [1:0][JOB_SLOTS-1:0] run_i,  // the scheduler takes a job
-    input logic          [1:0][JOB_SLOTS-1:0] end_i,  // a job ends on chip
+    input logic       [1:0][JOB_SLOTS-1:0] run_i,             // the scheduler takes a job
+    input logic       [1:0][JOB_SLOTS-1:0] end_i,             // a job ends on chip
     input status_e                         end_status_i,
     input logic                            result_valid_i,
     input result_t                         result_i,
@@ -21,7 +21,7 @@ module qmgr_writer_bound
     input logic                            m_axi_awready_i,
     input logic                            m_axi_wready_i,
     input logic                            m_axi_bvalid_i,
-    input logic          [1:0]             m_axi_bresp_i
+    input logic       [1:0]                m_axi_bresp_i
 );
 
   localparam int unsigned NumParts = 2;
@@ -123,9 +123,9 @@ module qmgr_writer_bound
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_q  <= '{default: '{default: T_IDLE}};
+      table_q   <= '{default: '{default: T_IDLE}};
       written_q <= '0;
-      end_rr_q <= '0;
+      end_rr_q  <= '0;
     end else begin
       if (rec_valid_i) written_q[rec_part_i[0]][rec_job_i] <= 1'b1;
       if (end_valid && end_ready) end_rr_q <= end_part;
@@ -194,26 +194,26 @@ module qmgr_writer_bound
   end
 
   // DEVICE
-  key_use_t            key_done;
-  key_install_t        key_install;
-  logic                ovf_push_valid;
-  ovf_push_t           ovf_push;
-  logic [NumParts-1:0] busy;
-  logic [NumParts-1:0] cpl_busy;
-  out_req_t            slot_read;
-  core_id_t            slot_read_core;
-  logic                slot_read_slot;
-  logic                slot_release_valid;
-  core_id_t            slot_release_core;
-  logic                slot_release_slot;
-  logic                awvalid;
-  axi_addr_t           awaddr;
-  logic [7:0]          awlen;
-  logic                wvalid;
-  host_word_t          wdata;
-  logic [7:0]          wstrb;
-  logic                wlast;
-  logic                bready;
+  key_use_t                    key_done;
+  key_install_t                key_install;
+  logic                        ovf_push_valid;
+  ovf_push_t                   ovf_push;
+  logic         [NumParts-1:0] busy;
+  logic         [NumParts-1:0] cpl_busy;
+  out_req_t                    slot_read;
+  core_id_t                    slot_read_core;
+  logic                        slot_read_slot;
+  logic                        slot_release_valid;
+  core_id_t                    slot_release_core;
+  logic                        slot_release_slot;
+  logic                        awvalid;
+  axi_addr_t                   awaddr;
+  logic         [         7:0] awlen;
+  logic                        wvalid;
+  host_word_t                  wdata;
+  logic         [         7:0] wstrb;
+  logic                        wlast;
+  logic                        bready;
 
   srg_qmgr_writer #(
       .CFG(CFG)
@@ -353,7 +353,8 @@ module qmgr_writer_bound
   // record written to the ring, and retired with status OK.
   always_comb begin
     if (rst_ni) begin
-      result_data_written : cover (dut.retire && dut.head_entry.from_guard
+      result_data_written :
+      cover (dut.retire && dut.head_entry.from_guard
           && dut.head_entry.has_data && dut.head_entry.issued != '0
           && dut.head_entry.done == dut.head_entry.issued && dut.head_entry.cpl_bus
           && dut.retire_o.kind == RETIRE_RING && dut.retire_o.status == ST_OK);
@@ -396,47 +397,60 @@ module qmgr_writer_bound
   always_comb begin
     if (rst_ni) begin
       table_known : assert (write_count <= 3'd4);
-      entries_counted : assert (3'(entry_count) == write_count
+      entries_counted :
+      assert (3'(entry_count) == write_count
           || (write_count == 3'd4 && entry_count == '0 && dut.entry_q[dut.head_q].valid));
-      engine_known : assert (engine != 2'd3 && dut.u_burst.cmd_count_q <= 2'd2
-          && dut.u_burst.bcount_q <= 3'd4);
+      engine_known :
+      assert (engine != 2'd3 && dut.u_burst.cmd_count_q <= 2'd2 && dut.u_burst.bcount_q <= 3'd4);
       aw_matches : assert (awvalid == (engine == 2'd1));
       responses_counted : assert (aw_count_q - b_count_q == count_t'(dut.u_burst.bcount_q));
       lasts_counted : assert (aw_count_q - wlast_count_q == count_t'(engine == 2'd2));
-      waits_legal : assert (aw_wait_q <= age_t'(Patience) && w_wait_q <= age_t'(Patience)
+      waits_legal :
+      assert (aw_wait_q <= age_t'(Patience) && w_wait_q <= age_t'(Patience)
           && b_wait_q <= age_t'(Patience) && ovf_wait_q <= age_t'(Patience));
-      info_pending : assert (!dut.info_pending_q
+      info_pending :
+      assert (!dut.info_pending_q
           || (dut.info_idx_q + 1'b1 == dut.tail_q && dut.entry_q[dut.info_idx_q].valid
           && !dut.entry_q[dut.info_idx_q].loaded));
       ready_after_reset : assert (dut.ready_q || (write_count == '0 && engine == 2'd0));
       addr_wait : assert (engine != 2'd1 || engine_age_q == aw_wait_q);
       burst_length : assert (engine == 2'd0 || dut.u_burst.cur_q.len < 8'(MAX_BURST_BEATS));
-      queued_length : assert ((dut.u_burst.cmd_count_q < 2'd1
+      queued_length :
+      assert ((dut.u_burst.cmd_count_q < 2'd1
           || dut.u_burst.cmd_q[0].len < 8'(MAX_BURST_BEATS))
           && (dut.u_burst.cmd_count_q < 2'd2 || dut.u_burst.cmd_q[1].len < 8'(MAX_BURST_BEATS)));
-      data_words_left : assert (!dut.data_active_q || (dut.data_words_q != '0
+      data_words_left :
+      assert (!dut.data_active_q || (dut.data_words_q != '0
           && dut.data_entry.valid && dut.data_entry.loaded && !dut.data_entry.data_done));
       retire_wait_ovf : assert (retire_wait_q == ovf_wait_q);
       info_read_legal : assert (!dut.info_pending_q || info_legal(info_t'(dut.info_rdata)));
-      data_words_legal : assert (!dut.data_active_q || (dut.data_words_q
+      data_words_legal :
+      assert (!dut.data_active_q || (dut.data_words_q
           <= dut.data_entry.info.words && dut.data_addr_q[2:0] == '0
           && (!dut.data_second_q || dut.data_entry.info.has_dst1)));
-      beats_counted : assert (engine != 2'd2 || (9'(dut.u_burst.skid_count_q)
+      beats_counted :
+      assert (engine != 2'd2 || (9'(dut.u_burst.skid_count_q)
           + 9'(dut.u_burst.fetch_q) + dut.u_burst.sent_beat_q == dut.u_burst.read_beat_q
           && dut.u_burst.read_beat_q <= dut.u_burst.burst_beats
           && dut.u_burst.skid_count_q <= 3'd4
-          && (dut.u_burst.w_valid_q || dut.u_burst.sent_beat_q == '0
-          || dut.u_burst.sent_beat_q == dut.u_burst.burst_beats)
+          && (dut.u_burst.w_valid_q || dut.u_burst.sent_beat_q != dut.u_burst.burst_beats)
+          && (dut.u_burst.sent_beat_q == '0 || dut.u_burst.sent_beat_q == dut.u_burst.burst_beats
+          || dut.u_burst.read_beat_q > dut.u_burst.sent_beat_q)
           && (!dut.u_burst.w_valid_q || (dut.u_burst.sent_beat_q != '0
           && dut.u_burst.w_last_q == (dut.u_burst.sent_beat_q == dut.u_burst.burst_beats)))));
-      idle_clear : assert (engine != 2'd0 || (!dut.u_burst.w_valid_q && !dut.u_burst.fetch_q
+      idle_clear :
+      assert (engine != 2'd0 || (!dut.u_burst.w_valid_q && !dut.u_burst.fetch_q
           && dut.u_burst.skid_count_q == '0));
-      addr_clear : assert (engine != 2'd1 || (!dut.u_burst.w_valid_q && !dut.u_burst.fetch_q
+      addr_clear :
+      assert (engine != 2'd1 || (!dut.u_burst.w_valid_q && !dut.u_burst.fetch_q
           && dut.u_burst.skid_count_q == '0 && dut.u_burst.read_beat_q == '0
           && dut.u_burst.sent_beat_q == '0));
-      data_in_time : assert (engine != 2'd2 || 16'(engine_age_q) + 16'(Patience + 1)
-          * (16'(dut.u_burst.burst_beats) - 16'(dut.u_burst.sent_beat_q)) + 16'(w_wait_q)
-          + 16'(dut.u_burst.w_valid_q ? 0 : 2) <= 16'(BoundBurst) + 16'(1));
+      data_in_time :
+      assert (engine != 2'd2 || 16'(engine_age_q) + 16'(Patience + 1)
+          * (16'(dut.u_burst.burst_beats) - 16'(dut.u_burst.sent_beat_q))
+          + (dut.u_burst.w_valid_q ? 16'(Patience + 1) - 16'(w_wait_q)
+          : (dut.u_burst.skid_count_q != '0 ? 16'd1 : (dut.u_burst.fetch_q ? 16'd2 : 16'd3)))
+          <= 16'(BoundBurst));
     end
   end
 
@@ -448,12 +462,12 @@ module qmgr_writer_bound
 
   always_comb begin
     valid_count = '0;
-    data_count = '0;
-    cpl_count = '0;
+    data_count  = '0;
+    cpl_count   = '0;
     for (int i = 0; i < Entries; i++) begin
       valid_count = valid_count + 3'(dut.entry_q[i].valid);
-      data_count = data_count + 3'(dut.entry_q[i].valid && dut.entry_q[i].data_done);
-      cpl_count = cpl_count + 3'(dut.entry_q[i].valid && dut.entry_q[i].cpl_sent);
+      data_count  = data_count + 3'(dut.entry_q[i].valid && dut.entry_q[i].data_done);
+      cpl_count   = cpl_count + 3'(dut.entry_q[i].valid && dut.entry_q[i].cpl_sent);
     end
   end
 
@@ -470,41 +484,82 @@ module qmgr_writer_bound
     logic [1:0] here;
     logic [1:0] previous;
 
-    assign here   = dut.head_q + 2'(k);
+    assign here = dut.head_q + 2'(k);
     assign previous = dut.head_q + 2'(k) - 2'd1;
 
     always_comb begin
       if (rst_ni) begin
         if (k > 0) begin
           valid_from_head : assert (!dut.entry_q[here].valid || dut.entry_q[previous].valid);
-          data_in_order : assert (!dut.entry_q[here].valid || !dut.entry_q[here].data_done
+          data_in_order :
+          assert (!dut.entry_q[here].valid || !dut.entry_q[here].data_done
               || dut.entry_q[previous].data_done);
-          records_in_order : assert (!dut.entry_q[here].valid || !dut.entry_q[here].cpl_sent
+          records_in_order :
+          assert (!dut.entry_q[here].valid || !dut.entry_q[here].cpl_sent
               || dut.entry_q[previous].cpl_sent);
         end
       end
     end
   end
 
+  // Every burst of the command queue, the address stage and the response FIFO belongs to a valid
+  // entry and is counted in it.
+  function automatic logic [2:0] bursts_of(int unsigned index, logic cpl);
+    logic [2:0] count;
+    count = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (k < int'(dut.u_burst.cmd_count_q) && dut.u_burst.cmd_q[k].idx == 2'(index)
+          && dut.u_burst.cmd_q[k].cpl == cpl) begin
+        count = count + 1'b1;
+      end
+    end
+    if (engine == 2'd1 && dut.u_burst.cur_q.idx == 2'(index) && dut.u_burst.cur_q.cpl == cpl) begin
+      count = count + 1'b1;
+    end
+    for (int m = 0; m < 4; m++) begin
+      if (m < int'(dut.u_burst.bcount_q)
+          && dut.u_burst.bfifo_q[2'(dut.u_burst.bhead_q+2'(m))] == {cpl, 2'(index)}) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
   for (genvar i = 0; i < Entries; i++) begin : g_entry
     always_comb begin
       if (rst_ni && dut.entry_q[i].valid) begin
-        entry_known : assert (dut.entry_q[i].part < NumParts && dut.entry_q[i].job < Tracked
+        entry_known :
+        assert (dut.entry_q[i].part < NumParts && dut.entry_q[i].job < Tracked
             && !dut.entry_q[i].dropped);
-        entry_holds_write : assert (table_q[dut.entry_q[i].part[0]][dut.entry_q[i].job]
-            == T_WRITE);
+        entry_holds_write : assert (table_q[dut.entry_q[i].part[0]][dut.entry_q[i].job] == T_WRITE);
+        entry_bursts :
+        assert (dut.entry_q[i].issued - dut.entry_q[i].done == bursts_of(
+            i, 1'b0
+        ) && bursts_of(
+            i, 1'b1
+        ) == 3'(dut.entry_q[i].cpl_sent && dut.entry_q[i].cpl_bus && !dut.entry_q[i].cpl_done));
+        record_after_data :
+        assert (!dut.entry_q[i].cpl_sent || dut.entry_q[i].issued == dut.entry_q[i].done);
         entry_info : assert (!dut.entry_q[i].loaded || info_legal(info_t'(dut.entry_q[i].info)));
-        entry_steps : assert ((!dut.entry_q[i].cpl_sent || dut.entry_q[i].data_done)
+        entry_steps :
+        assert ((!dut.entry_q[i].cpl_sent || dut.entry_q[i].data_done)
             && (!dut.entry_q[i].cpl_done || dut.entry_q[i].cpl_sent)
             && (!dut.entry_q[i].data_done || dut.entry_q[i].loaded)
             && (dut.entry_q[i].loaded || (dut.info_pending_q
             && dut.info_idx_q == 2'(i))));
       end
     end
+    always_comb begin
+      if (rst_ni && !dut.entry_q[i].valid) begin
+        free_entry_idle : assert (bursts_of(i, 1'b0) == '0 && bursts_of(i, 1'b1) == '0);
+      end
+    end
+
     for (genvar k = i + 1; k < Entries; k++) begin : g_pair
       always_comb begin
         if (rst_ni && dut.entry_q[i].valid && dut.entry_q[k].valid) begin
-          entries_distinct : assert (dut.entry_q[i].part != dut.entry_q[k].part
+          entries_distinct :
+          assert (dut.entry_q[i].part != dut.entry_q[k].part
               || dut.entry_q[i].job != dut.entry_q[k].job);
         end
       end
@@ -520,8 +575,10 @@ module qmgr_writer_bound
           end else begin
             table_legal : assert (table_q[p][j] <= T_WRITE);
             validated : assert (table_q[p][j] == T_IDLE || written_q[p][j]);
-            record_legal : assert (!written_q[p][j] || info_legal(info_t'(
-                dut.u_info_ram.g_memory.memory[p*JOB_SLOTS+j])));
+            record_legal :
+            assert (!written_q[p][j] || info_legal(
+                info_t'(dut.u_info_ram.g_memory.memory[p*JOB_SLOTS+j])
+            ));
           end
         end
       end

@@ -3,14 +3,14 @@ module qmgr_zero_bound
   import srg_pkg::*;
   import srg_qmgr_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  push_valid_i,
-    input part_id_t              push_part_i,
-    input job_idx_t              push_job_i,
-    input slot_id_t              push_slot_i,
-    input logic [KEY_LEN_W-1:0]  push_length_i,
-    input logic                  key_zero_ready_i,
-    input key_zero_rsp_t         key_zero_rsp_i
+    input logic                          clk_i,
+    input logic                          push_valid_i,
+    input part_id_t                      push_part_i,
+    input job_idx_t                      push_job_i,
+    input slot_id_t                      push_slot_i,
+    input logic          [KEY_LEN_W-1:0] push_length_i,
+    input logic                          key_zero_ready_i,
+    input key_zero_rsp_t                 key_zero_rsp_i
 );
 
   localparam int unsigned NumParts = 2;
@@ -28,7 +28,10 @@ module qmgr_zero_bound
   `define PATIENCE 2
 `endif
   localparam int unsigned Patience = `PATIENCE;
-  localparam int unsigned BoundZero = `BOUND_ZERO;
+  // A waiting job is offered within BoundOffer cycles of its push and of its last offer, and the
+  // key store takes its offer at the latest the third time, so it ends within BoundZero cycles.
+  localparam int unsigned BoundOffer = `BOUND_OFFER;
+  localparam int unsigned BoundZero = BoundOffer * (Patience + 1) + Patience + 3;
 
   typedef logic [7:0] age_t;
 
@@ -40,11 +43,11 @@ module qmgr_zero_bound
   assign rst_ni = started;
 
   // DEVICE
-  key_zero_req_t                      request;
-  job_ref_t                           done;
-  status_e                            done_status;
-  logic [NumParts-1:0]                busy;
-  logic [NumParts-1:0][JOB_SLOTS-1:0] held;
+  key_zero_req_t                               request;
+  job_ref_t                                    done;
+  status_e                                     done_status;
+  logic          [NumParts-1:0]                busy;
+  logic          [NumParts-1:0][JOB_SLOTS-1:0] held;
 
   srg_qmgr_zero #(
       .CFG(CFG)
@@ -130,7 +133,7 @@ module qmgr_zero_bound
       if (request.valid && key_zero_ready_i) sent_q <= 1'b1;
       else if (key_zero_rsp_i.done) sent_q <= 1'b0;
       ready_wait_q <= (request.valid && !key_zero_ready_i) ? ready_wait_q + 1'b1 : '0;
-      done_wait_q <= (sent_q && !key_zero_rsp_i.done) ? done_wait_q + 1'b1 : '0;
+      done_wait_q  <= (sent_q && !key_zero_rsp_i.done) ? done_wait_q + 1'b1 : '0;
     end
   end
 
@@ -143,14 +146,60 @@ module qmgr_zero_bound
     if (done_wait_q >= age_t'(Patience)) assume (key_zero_rsp_i.done);
   end
 
+  // OFFERS
+  // Cycles since a waiting job's push or its last offer.
+  age_t [NumParts-1:0][Tracked-1:0] since_q;
+  logic [NumParts-1:0][Tracked-1:0] running;
+  logic [NumParts-1:0][Tracked-1:0] offered;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      for (int j = 0; j < Tracked; j++) begin
+        running[p][j] = dut.run_q && dut.run_part_q == part_id_t'(p)
+            && dut.run_job_q == job_idx_t'(j);
+        offered[p][j] = request.valid && dut.offer_part_q == part_id_t'(p)
+            && dut.offer_job_q == job_idx_t'(j);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '0;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        for (int j = 0; j < Tracked; j++) begin
+          if (offered[p][j] || (push_valid_i && push_part_i == part_id_t'(p)
+              && push_job_i == job_idx_t'(j))) begin
+            since_q[p][j] <= '0;
+          end else if (zeroing_q[p][j] && !running[p][j] && since_q[p][j] != '1) begin
+            since_q[p][j] <= since_q[p][j] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // PROPERTIES
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     for (genvar j = 0; j < Tracked; j++) begin : g_job
       always_comb begin
         if (rst_ni) begin
           refusals_legal : assert (refused_q[p][j] <= 2'(Patience));
+          offered_in_bound :
+          assert (!zeroing_q[p][j] || running[p][j] || since_q[p][j] < age_t'(BoundOffer));
           zeroized_in_bound : assert (!zeroing_q[p][j] || age_q[p][j] < age_t'(BoundZero));
-          waiting_or_running : assert (zeroing_q[p][j] == (dut.wait_q[p][j]
+
+          // progress invariants
+          waiting_in_time :
+          assert (!zeroing_q[p][j] || running[p][j]
+              || 16'(age_q[p][j]) <= 16'(BoundOffer) * 16'(refused_q[p][j])
+              + 16'(since_q[p][j]) + 16'd1);
+          running_in_time :
+          assert (!running[p][j] || 16'(age_q[p][j])
+              <= 16'(BoundOffer) * 16'(Patience + 1) + 16'(done_wait_q) + 16'd1);
+          waiting_or_running :
+          assert (zeroing_q[p][j] == (dut.wait_q[p][j]
               || (dut.run_q && dut.run_part_q == p && dut.run_job_q == j)));
         end
       end
@@ -159,15 +208,18 @@ module qmgr_zero_bound
 
   always_comb begin
     if (rst_ni) begin
-      spare_free : assert (zeroing_q[0][JOB_SLOTS-1:Tracked] == '0
+      spare_free :
+      assert (zeroing_q[0][JOB_SLOTS-1:Tracked] == '0
           && zeroing_q[1][JOB_SLOTS-1:Tracked] == '0 && dut.wait_q[0][JOB_SLOTS-1:Tracked] == '0
           && dut.wait_q[1][JOB_SLOTS-1:Tracked] == '0);
       no_orphans : assert (dut.orphan_q == '0 && !dut.run_orphan_q);
       running_sent : assert (sent_q == dut.run_q);
       run_not_waiting : assert (!dut.run_q || !dut.wait_q[dut.run_part_q[0]][dut.run_job_q]);
-      pointers_legal : assert (dut.part_next_q < NumParts && dut.run_part_q < NumParts
+      pointers_legal :
+      assert (dut.part_next_q < NumParts && dut.run_part_q < NumParts
           && dut.offer_part_q < NumParts && dut.run_job_q < Tracked);
-      waits_legal : assert (ready_wait_q <= age_t'(Patience) && done_wait_q <= age_t'(Patience)
+      waits_legal :
+      assert (ready_wait_q <= age_t'(Patience) && done_wait_q <= age_t'(Patience)
           && (dut.run_q || done_wait_q == 0));
     end
   end

@@ -23,10 +23,8 @@ $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_order)): formal-qmgr-%:
 	@$(call formal_task,formal/qmgr,qmgr_order.sby,$*,$(FORMAL_QMGR_BUILD))
 
 # Stage bounds of the completion time, and covers of a job that stages operands and of one that
-# writes result data.
-FORMAL_TASKS_qmgr_stage := validate read stage offer zero writer stage_cover writer_cover
-
-formal-qmgr: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_stage))
+# writes result data. They stay outside the formal run, which is at its processor time budget.
+FORMAL_TASKS_qmgr_stage := fetch read validate stage offer zero writer stage_cover writer_cover
 
 .PHONY: formal-qmgr-completion $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_stage))
 formal-qmgr-completion: $(addprefix formal-qmgr-,$(FORMAL_TASKS_qmgr_stage))
