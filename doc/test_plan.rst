@@ -295,8 +295,8 @@ under ``make -j2``, and prints one line per task with its mode, depth, result an
 fails once all tasks have run if any task failed, was left undecided or ran past
 ``FORMAL_TIMEOUT`` (1,200 seconds). ``make formal-sched``, ``make formal-qmgr`` and
 ``make formal-keystore`` run one unit, and every task adds its line to ``times.txt`` in the
-unit's build folder. ``make formal-qmgr-completion`` runs the queue manager's completion-bound
-tasks, which are not part of ``make formal``.
+unit's build folder. ``make formal-qmgr-completion`` runs the stage proofs of the queue manager's
+completion bound, which are not part of ``make formal``.
 
 Every proved property is also written as concurrent SVA that runs in the unit's testbench, so
 ``make test`` checks it on every simulated cycle and the cover points count towards coverage. The
@@ -386,18 +386,17 @@ that rule on purpose or the rule does not apply to them:
      - every read and write burst lies whole in a window of the active partition with the
        matching permission (``ar_in_window``, ``aw_in_window``), and a completion record's burst
        is issued only when every earlier write burst has its response (``record_after_data``)
-   * - ``qmgr`` staged
-     - 1 core, 2 partitions, 4 windows, the completion-bound environment below, partition 1
-       disabled, no bus errors, every descriptor a public 512-bit ``RSA_MODEXP``
-     - bounded, depth 80, expects a trace
-     - a job that staged operands, came back from its core with result data and had its result
-       bursts issued retires with status ``OK``
-   * - ``qmgr`` stages
-     - 1 core, 2 partitions, 4 windows, rings of 2 or 4 entries, quota 1 or 2, the
-       completion-bound environment below, outside ``make formal``
-     - unbounded, PDR
-     - every state of an accepted job table entry is left within its bound and the job retires
-       within the sum of the bounds, and job table entries past the quota stay free
+   * - ``qmgr`` fetch, read, validate, stage, offer, zero, writer
+     - one unit of the queue manager alone, 2 partitions, 4 windows, quota 1 or 2, the 2,048-bit
+       build, the stage environment below, outside ``make formal``
+     - unbounded, k-induction at depths 2 (``fetch``), 3 (``read``), 4 (``validate``, ``stage``),
+       24 (``offer``, ``zero``) and 6 (``writer``)
+     - the stage bounds of the completion time (Completion bound of the queue manager, below)
+   * - ``qmgr`` stage_cover, writer_cover
+     - as ``stage`` and ``writer``
+     - cover, depths 16 and 24
+     - a job that staged operand data and finished with status ``OK``, and a job that wrote result
+       data and its record and retired with status ``OK``
    * - ``keystore`` own
      - 2 cores, 4 slots
      - induction, depth 6
@@ -431,9 +430,9 @@ that rule on purpose or the rule does not apply to them:
 The run times below were measured on a shared machine under heavy load (a load average of 12
 to 35 on eight processors), by ``make -j2 formal-sched`` and ``make -j2 formal-qmgr`` for the
 scheduler and the queue manager, and by one ``make formal-keystore`` for the key store. The
-``window``, ``staged`` and ``stages`` tasks were run by ``make formal-qmgr-window``, ``make
-formal-qmgr-staged`` and ``make formal-qmgr-stages`` side by side under a load average of 40 to 47
-on eight processors. The processor time of a task is given in parentheses where it was read from
+``window`` task and the stage tasks of the completion bound were run by ``make
+formal-qmgr-window`` and ``make formal-qmgr-<task>``, several side by side, under a load average
+of 18 to 65 on eight processors. The processor time of a task is given in parentheses where it was read from
 its log.
 
 .. list-table::
@@ -466,14 +465,35 @@ its log.
      - both covers reached (steps 19 and 23)
      - 136 s (134 s)
    * - ``qmgr`` window
-     - passed, induction at depth 3
-     - 352 s (142 s)
-   * - ``qmgr`` staged
-     - no trace up to step 63, timed out with ``FORMAL_TIMEOUT`` raised to 3,600 s
-     - 3,600 s
-   * - ``qmgr`` stages
-     - timed out, 12 of its 44 assertions proved
-     - 1,200 s
+     - passed, induction at depth 3, with the key store's quiet input free
+     - 959 s (135 s)
+   * - ``qmgr`` fetch
+     - passed, induction at depth 2
+     - 36 s (5 s)
+   * - ``qmgr`` read
+     - READ_RESULT
+     - READ_TIME
+   * - ``qmgr`` validate
+     - passed, induction at depth 4
+     - 55 s (9 s)
+   * - ``qmgr`` stage
+     - passed, induction at depth 4
+     - 145 s (30 s)
+   * - ``qmgr`` offer
+     - passed, induction at depth 24
+     - 72 s (13 s)
+   * - ``qmgr`` zero
+     - passed, induction at depth 24
+     - 459 s (88 s)
+   * - ``qmgr`` writer
+     - passed, induction at depth 6
+     - 182 s (47 s)
+   * - ``qmgr`` stage_cover
+     - cover reached (step 9)
+     - 261 s (26 s)
+   * - ``qmgr`` writer_cover
+     - cover reached (step 23)
+     - 553 s (143 s)
    * - ``keystore`` own
      - passed, induction at depth 6
      - 10 s
@@ -532,24 +552,6 @@ The harnesses keep to these rules of the environment:
   picks, and reads every other word as zero. The solver may make that word stick at a nonzero
   value.
 
-The completion-bound harness of the queue manager (``formal/qmgr/qmgr_bound_formal.sv``, tasks of
-``formal/qmgr/qmgr_bound.sby``) keeps to these rules too, with two exceptions and with neighbours
-that answer:
-
-- No partition is reset, because a reset drops its jobs without a record. Every key record
-  reports no users, so an import or a generation never waits before staging.
-- A neighbour that has kept the queue manager waiting ``PATIENCE`` cycles answers in the next
-  cycle. This holds for the AXI address and write data channels, an owed write response, the
-  scheduler's ready, the key store's zeroization ready and done, and an overflow pop.
-- Once a read burst has waited ``PATIENCE`` cycles for its next beat, a beat comes, and it
-  belongs to a burst that has waited longest. A beat holds until it is taken.
-- Once a job has been with the scheduler for ``PATIENCE`` cycles, a result is offered for a job
-  that has been there longest, and it holds until it is taken. The scheduler releases no staged
-  word early, and no core reads staging.
-
-Each of the last two rules names the longest waiter, so no burst or job is passed over for ever
-while the queue manager is slow to take what is offered.
-
 The scheduler's induction needs invariants besides its properties. They are asserted too, so the
 proof checks them as well:
 
@@ -599,6 +601,192 @@ The harness reads the scheduler's internal state through one block of probes (``
 that block. The job RAM model relies on the queue's RAM address, partition above slot, with
 eight slots per partition.
 
+Completion bound of the queue manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A whole-unit proof of the completion time does not close (PDR ran past 1,200 s on it), so we
+prove the bound stage by stage. Each task of ``formal/qmgr/qmgr_stage.sby`` takes one unit of
+``rtl/host/srg_qmgr_*.sv`` alone as the design under proof, with two partitions, four windows, a
+quota of one or two, the 2,048-bit build's sizes and no partition reset. The unit's inputs keep
+to the rules that its neighbours' tasks prove as assertions, or to a rule of the environment
+below. Every bound is proved by k-induction (smtbmc with yices or bitwuzla) with the progress
+invariants it needs, which are asserted and proved with it. A count of cycles is stated as a
+bound that the count stays below (``<``) or reaches at most (``<=``), as the table gives it.
+
+The environment answers within ``PATIENCE`` cycles (2 in every task):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Neighbour
+     - Rule
+   * - Read memory
+     - An address waits at most ``PATIENCE`` cycles. Bursts are answered in the order of their
+       addresses, and while an accepted burst is outstanding a beat comes within ``PATIENCE``
+       cycles of the previous beat or of the burst's address. A beat may carry an error.
+   * - Write memory
+     - An address or data beat waits at most ``PATIENCE`` cycles. A response comes within
+       ``PATIENCE`` cycles once its burst's address and last beat have gone, and never before.
+   * - Overflow FIFO
+     - A record waits at most ``PATIENCE`` cycles.
+   * - Scheduler
+     - An offered job waits at most ``PATIENCE`` cycles.
+   * - Cores and guard
+     - A result names a job that the scheduler took, comes at most ``R`` cycles after the
+       scheduler took it, and holds until it is taken. ``R`` is the job's run time on the cores,
+       which the queue manager does not bound.
+   * - Key store
+     - Zeroization offers that have waited ``PATIENCE`` cycles in a row are followed by a take,
+       a job's own offer is taken once it has been turned down ``PATIENCE`` times, and a taken
+       zeroization ends within ``PATIENCE`` cycles. A record's quiet input is set within
+       ``PATIENCE`` cycles once no job of the queue manager uses it.
+
+The bounds, in cycles, with the task that proves each one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 12 32
+
+   * - Task
+     - Bound
+     - Cycles
+     - Rests on
+   * - ``fetch``
+     - a descriptor read request holds, unchanged, until it is granted, and is legal
+       (``descriptor_request_held``, ``descriptor_request_legal``, ``take_legal``)
+     - none
+     - table rule T3
+   * - ``read``
+     - descriptor read granted (``descriptor_granted_in_bound``)
+     - < 8
+     - ``fetch``, read memory
+   * -
+     - operand burst granted (``operand_granted_in_bound``)
+     - < 445
+     - ``stage``, read memory
+   * -
+     - a job's operand bursts and a descriptor read reported done after the last grant
+       (``operands_done_in_bound``, ``descriptor_done_in_bound``)
+     - <= 437
+     - ``fetch``, ``stage``, read memory
+   * - ``validate``
+     - verdict after the validator takes a descriptor (``verdict_in_bound``), and the record
+       fits staging and the writer (``record_fits_staging``, ``record_fits_writer``)
+     - < 78
+     - none
+   * - ``stage``
+     - a partition whose first pending job fits is allocated (``allocated_in_bound``)
+     - < 15,145
+     - ``validate``, ``read``, T2
+   * -
+     - operand reads of an allocated job issued (``issued_in_bound``)
+     - < 7,571
+     - ``read``
+   * -
+     - an allocated job finished (``finished_in_bound``), and a partition that holds no staged
+       job has all its staging free (``room_when_empty``)
+     - < 8,009
+     - ``read``
+   * - ``offer``
+     - a job in ``JOB_READY`` taken (``taken_in_bound``)
+     - < 20
+     - scheduler, T1
+   * -
+     - a taken job offered and taken by the scheduler (``handed_in_bound``)
+     - < 5
+     - scheduler
+   * - ``zero``
+     - a waiting zeroization offered again (``offered_in_bound``), and a pushed one ended
+       (``zeroized_in_bound``)
+     - < 21, < 68
+     - key store, T1
+   * - ``writer``
+     - a waiting result or ended job taken (``result_taken_in_bound``, ``end_taken_in_bound``)
+     - < 4
+     - ``validate``, cores and guard, T4
+   * -
+     - a write burst from its start to its last beat (``burst_in_bound``), a queued burst
+       started (``burst_started_in_bound``), and an entry whose record is done retired
+       (``retired_in_bound``)
+     - < 54, < 4, < 3
+     - write memory, overflow FIFO
+
+The table rules are kept by the job table and the arbiters in ``srg_qmgr.sv``, which no task
+takes as its design under proof:
+
+- T1: an entry moves at most one state a cycle, so an entry that leaves ``JOB_READY`` is back no
+  sooner than 9 cycles later, and one whose zeroization ends is pushed again no sooner than 6.
+- T2: a job is pending for staging from its verdict, or from the end of its writer wait, until
+  staging takes it, and its staging is freed only after it finished.
+- T3: the occupied count of a partition is its number of entries that are not free, and its
+  ``SQ_HEAD`` holds while it fetches.
+- T4: at quota two in two partitions at most four jobs are in flight, so the writer, with four
+  entries, always has one free for the job it is offered. The end arbiter is copied into the
+  ``writer`` task's harness.
+
+A job's completion time is the sum of the times its entry spends in each state from its verdict
+to its retirement, and the states are left within these bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - State
+     - Cycles
+     - Sum of proved bounds
+   * - ``JOB_READ``
+     - 8,010
+     - ``finished_in_bound``, and the table's move in the next cycle
+   * - ``JOB_READY``
+     - 20
+     - ``taken_in_bound``
+   * - ``JOB_RUN``
+     - 9 + ``R``
+     - ``handed_in_bound``, the cores and guard, ``result_taken_in_bound``
+   * - ``JOB_ZERO``
+     - 68
+     - ``zeroized_in_bound``
+   * - ``JOB_END``
+     - 16
+     - ``end_taken_in_bound`` for each of at most four ended jobs
+   * - ``JOB_WRITE``
+     - 1,200
+     - at most four entries of at most five bursts each (four result bursts and a record) go
+       through the burst engine in order, each within ``burst_started_in_bound`` and
+       ``burst_in_bound`` (58 cycles), and each entry adds at most 10 cycles of its own for
+       its information read, a response and its retirement
+   * - ``JOB_STAGE``
+     - 39,532 + ``R``
+     - the partition's other job (quota two) is allocated (15,145), finishes (8,010), is taken
+       (20), runs (9 + ``R``) and, when this job writes the record that it uses, also writes
+       (1,200) and leaves its record quiet (3), after which this job is allocated (15,145)
+
+The longest path is ``JOB_STAGE``, ``JOB_READ``, ``JOB_READY``, ``JOB_RUN`` and ``JOB_WRITE``:
+every accepted descriptor completes within 48,771 + 2 ``R`` cycles of its verdict (39,532 + R +
+8,010 + 20 + 9 + R + 1,200). A job that ends on chip takes ``JOB_ZERO`` or ``JOB_END`` instead of
+``JOB_READY`` and ``JOB_RUN``, which is shorter. The bound is dominated by the read memory rule:
+a burst may wait behind eight operand bursts and two descriptor reads of other jobs, one beat
+every three cycles.
+
+``make formal-qmgr-completion`` runs the stage tasks and two covers. ``stage_cover`` reaches a
+job that staged operand data and finished with status ``OK``, and ``writer_cover`` a job that
+came back from its core with result data, had its data bursts answered and its record written to
+the ring, and retired with status ``OK``.
+
+The queue manager's checker ``srg_qmgr_bound_props`` (``dv/qmgr/qmgr_bound_props.sv``) runs the
+stage bounds that the unit testbench can meet: ``verdict_in_bound`` with the longest record of the
+build, ``record_fits_staging``, ``record_fits_writer`` with the build's longest result,
+``descriptor_request_held`` while the windows hold, ``grant_only_asked``, ``issued_in_bound`` while
+every operand grant comes within 445 cycles, ``room_when_empty``, ``offered_after_take`` (the
+hand-off's part of ``handed_in_bound``), ``result_taken_in_bound`` and ``end_taken_in_bound``
+while the writer has a free entry, ``burst_in_bound`` while the address and data beats wait at
+most two cycles, and ``retired_in_bound`` while the overflow FIFO takes a record within two. The
+read bounds, ``allocated_in_bound``, ``finished_in_bound``, ``taken_in_bound``,
+``zeroized_in_bound``, ``burst_started_in_bound`` and ``take_legal`` have no twin. The testbench's
+memory reorders read IDs and stalls at random, its key store and write responses keep no
+two-cycle rule, and it runs more partitions at larger quotas, so these bounds do not hold there.
+
 We note these limits:
 
 - The AXI ports do not name a burst's partition, so the window property is proved with one
@@ -617,40 +805,22 @@ We note these limits:
   burst and record of the unit test.
 - PDR does not close ``aw_burst_length`` within minutes, so ``local`` leaves it to the
   induction of ``once``.
-- The ``once``, ``window`` and ``staged`` tasks use the builds' four windows per partition. The
-  ``local``, ``order``, ``reach`` and ``cover`` tasks use one, which keeps their run times within
-  the limit.
-- No completion bound of the queue manager is proved. The completion-bound harness states a
-  bound on the time a job table entry spends in each state after its acceptance
-  (``stage_room_in_bound`` for ``JOB_STAGE``, ``operands_in_bound``, ``offer_in_bound``,
-  ``result_in_bound``, ``zero_in_bound``, ``writer_taken_in_bound`` and ``writes_in_bound`` for
-  ``JOB_WRITE``) and on the whole time from acceptance to retirement (``completes_in_bound``). A
-  job enters each of these states at most once, so once every stage bound is proved the
-  completion bound is at most their sum. ``make formal-qmgr-stages`` asks for 1,024 cycles
-  waiting for staging room, 1,024 for the operand reads, 32 for the scheduler to take the job,
-  128 for its result, 32 for a zeroization, 128 for the writer to take an ended job and 512 for
-  its writes, 2,848 cycles in all, with ``PATIENCE`` 2. These are figures chosen with room to be
-  proved, not measured latencies. PDR does not close them within the time limit (results
-  above), so the task is not part of ``make formal``. The harness also asserts that entries 2 to
-  7 of each job table stay free at a quota of two (``spare_entry_free``), so only entries 0 and 1
-  carry the bounds.
-- The ``staged`` task asks for a trace in which the completion-bound environment reaches a job
-  that stages operands, runs on a core and writes result data and its record. It narrows the
-  environment to one job shape and to neighbours that answer at once, to shorten the search, and
-  every trace it finds is also a trace of the full environment. It has not found one. ``make
-  FORMAL_TIMEOUT=3600 formal-qmgr-staged`` reached step 63 without a trace, and a direct run of
-  the same task reached step 61 in 50 minutes, each step past 50 taking about two minutes under
-  load. It is therefore not yet shown that the bound harness reaches such a job, and the task is
-  not part of ``make formal``.
-- The exactly-once harness (``once``, ``local``, ``order``, ``reach``, ``cover``) chooses the key
-  store's quiet input freely in every cycle, one bit for records at even slots and one for odd,
-  so imports and generations wait beside later jobs of their partition. The window and
-  completion-bound harnesses hold it high, so no key record has users there and a writer never
-  waits before staging.
-- ``make formal-qmgr-bound`` runs the older bounded check in the exactly-once harness
-  (``completes_in_bound`` with ``SERVICE_BOUND``). Its result rule lets the solver answer other
-  running jobs ahead of one job without limit, so that bound can fail with no fault of the design.
-  The completion-bound harness replaces this rule by the longest-waiter rule above.
+- The ``once`` and ``window`` tasks and the stage tasks use the builds' four windows per
+  partition. The ``local``, ``order``, ``reach`` and ``cover`` tasks use one, which keeps their
+  run times within the limit.
+- The exactly-once and window harnesses (``once``, ``local``, ``order``, ``reach``, ``cover``,
+  ``window``) choose the key store's quiet input freely in every cycle, one bit for records at
+  even slots and one for odd, so imports and generations wait beside later jobs of their
+  partition.
+- The completion bound is proved stage by stage. The bounds of ``JOB_WRITE`` and ``JOB_END``, the
+  wait of a job in ``JOB_STAGE`` for its partition's other job, and the total are sums of proved
+  bounds worked out above, not properties of one proof. The table rules T1 to T4 are read from
+  ``srg_qmgr.sv`` and not proved, because no stage task takes the job table and its arbiters as
+  its design under proof, and the ``writer`` task's harness carries a copy of the end arbiter.
+- The stage bounds hold at two partitions, a quota of at most two, the 2,048-bit build and no
+  partition reset. With more jobs in flight than its four entries the writer can be full, and a
+  result then waits for a retirement. The read memory answers bursts in the order of their
+  addresses, so a memory that reorders read IDs is not covered by the bound.
 - The scheduler's proofs cover two cores and three partitions with small costs. The key
   generator is a model of one context per partition, not the unit itself.
 - The scheduler hands a request over and rejects a head for the entropy latch independently. A

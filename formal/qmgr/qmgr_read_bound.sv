@@ -329,7 +329,11 @@ module qmgr_read_bound
           + (dut.prefer_desc_q ? 16'(Patience + 2) : 16'd0) <= 16'(2 * Patience + 3)
           && 16'(opnd_wait_q) <= 16'(BoundBurst) + 16'(free_wait_q)));
       free_wait_only_free : assert (free_wait_q == '0 || (opnd_valid_i && dut.opnd_id_free));
-      ready_after_reset : assert (dut.ready_q || (count == '0 && !arvalid));
+      done_known : assert (!done.valid || (done.part < NumParts && done.job < Tracked));
+      ready_after_reset :
+      assert (dut.ready_q || (count == '0 && !arvalid && desc_wait_q == '0 && opnd_wait_q == '0
+          && free_wait_q == '0));
+      free_wait_in_wait : assert (free_wait_q <= opnd_wait_q);
       done_report :
       assert (!done.valid || (done_age_q <= age_t'(BoundBurst)
           && (done.desc ? desc_age_q[done.part[0]] <= done_age_q
@@ -344,7 +348,7 @@ module qmgr_read_bound
         if (i < int'(OPND_ID_BASE)) begin
           descriptor_id :
           assert (!busy_q[i] || (i < NumParts && dut.tracker_q[i].desc
-              && dut.tracker_q[i].part == part_id_t'(i) && left_q[i] <= 5'(DESC_WORDS)
+              && dut.tracker_q[i].part == part_id_t'(i) && dut.tracker_q[i].job < Tracked && left_q[i] <= 5'(DESC_WORDS)
               && desc_out_q[i] && desc_age_q[i] == age_q[i]));
         end else begin
           operand_id :
@@ -371,6 +375,8 @@ module qmgr_read_bound
   for (genvar p = 0; p < NumParts; p++) begin : g_part_queue
     always_comb begin
       if (rst_ni) begin
+        desc_done_idle :
+        assert (!(done.valid && done.desc && done.part == part_id_t'(p)) || !busy_q[p]);
         desc_out_busy :
         assert (desc_out_q[p] == (busy_q[p]
             || (done.valid && done.desc && done.part == part_id_t'(p))));

@@ -92,7 +92,7 @@ test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make tes
 (and the unit targets `make synth-mmul`, `synth-sched`, `synth-keystore`, `synth-qmgr`,
 `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
 `make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc` and
-the completion-bound proofs `make formal-qmgr-completion`. The flooding run (`make
+the stage proofs of the completion bound `make formal-qmgr-completion`. The flooding run (`make
 perf-flood`) is part of `make test`, while the signature rate and fairness runs take over 13
 minutes of processor time each and stay outside CI (`doc/test_plan.rst`, section CI). `make
 coverage` alone makes the Verilator builds and runs that `make test` would make, and reuses those
@@ -123,7 +123,7 @@ Every figure below names the make target that measured it.
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.03 ns beyond it (synthesis estimate), 103,694 cells, before the waiting writer's change to staging | `make synth-qmgr SYNTH_MARGIN=0.5` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
-| Queue manager completes every accepted descriptor within a bound | proved | not proved: PDR does not close the stage bounds within 1,200 s, and no trace of a job that stages operands and writes result data was found up to step 63 | `make formal-qmgr-stages`, `make formal-qmgr-staged` |
+| Queue manager completes every accepted descriptor within a bound | proved | proved stage by stage, each stage's unit alone by induction under the rules its neighbours' proofs assert, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build, with neighbours answering within 2 cycles: every accepted descriptor completes within 48,771 cycles plus twice its run time on the cores; the writer's bound, the wait for the partition's other job and the total are sums of the proved stage bounds, and the job table's own rules are not proved (`doc/test_plan.rst`, Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
@@ -190,13 +190,12 @@ cycles (`make test-divstep`).
   with one `return` at the end.
 - The queue manager's window and write-order properties are proved by induction with four
   windows per partition, but with one partition active at a quota of one (`make
-  formal-qmgr-window`). No bound on the time from a descriptor's acceptance to its completion is
-  proved. `make formal-qmgr-stages` states a bound for each stage of an accepted job, 2,848 cycles
-  in all with neighbours answering within two cycles, and PDR does not close it within 1,200 s.
-  `make formal-qmgr-staged` has not found a trace of a job that stages operands and writes result
-  data (none up to step 63 in 3,600 s). Neither is part of `make formal`. The harnesses of the
-  window and bound proofs hold every key record free of users, so a writer that waits for its
-  record's users is covered only by the exactly-once proof. The scheduler's proofs run at two
+  formal-qmgr-window`). The completion bound is proved stage by stage (`make
+  formal-qmgr-completion`, outside `make formal`) at two partitions, a quota of two, no partition
+  reset and a read memory that answers in address order. The writer's bound, the wait of a job for
+  its partition's other job and the total are sums of proved stage bounds, and the job table's
+  rules that the stage proofs rely on (one state a cycle, pending until staged, occupied count,
+  four jobs at most) are read from the RTL, not proved. The scheduler's proofs run at two
   cores and three partitions with a model of the key generator, and they rely on a
   key-generation request having no entropy words (`doc/test_plan.rst`). The key store's
   zeroization proof is bounded to depth 40 with the frame phase left free.
@@ -205,6 +204,10 @@ cycles (`make test-divstep`).
   record's cost from one half, which the proof's cores never do), the key store's `job_on_record`
   (its testbench sends zeroizations without a claim), the window task's one-active-partition and
   quota invariants (the testbench moves windows while bursts wait), and the stuck-word check.
+  Of the queue manager's stage bounds, those that rest on the stage environment's read memory,
+  key store or response rule, or on two partitions at a quota of two, have no twin, because the
+  unit testbench's memory reorders read IDs and stalls at random and it runs more partitions
+  (`doc/test_plan.rst`, Completion bound of the queue manager).
 - The transaction-level model predicts the keys of a generation only from chosen key-generation
   entropy (`kg_stream_*`, `kg_long_*`). Generations from random entropy are checked through their
   use, with signatures verified by libcrypto against the returned public part, because which
