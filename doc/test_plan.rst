@@ -389,7 +389,7 @@ that rule on purpose or the rule does not apply to them:
    * - ``qmgr`` fetch, read, validate, stage, offer, zero, writer
      - one unit of the queue manager alone, 2 partitions, 4 windows, quota 1 or 2, the 2,048-bit
        build, the stage environment below, outside ``make formal``
-     - unbounded, k-induction at depths 2 (``fetch``), 3 (``read``), 4 (``validate``, ``stage``),
+     - unbounded, k-induction at depths 2 (``fetch``), 1 (``read``), 4 (``validate``, ``stage``),
        24 (``offer``, ``zero``) and 6 (``writer``)
      - the stage bounds of the completion time (Completion bound of the queue manager, below)
    * - ``qmgr`` stage_cover, writer_cover
@@ -471,8 +471,9 @@ its log.
      - passed, induction at depth 2
      - 36 s (5 s)
    * - ``qmgr`` read
-     - READ_RESULT
-     - READ_TIME
+     - not closed: the base case passes, and the induction step at depth 1 was still open after
+       20 minutes on bitwuzla and on yices, and PDR had not closed it after 5 minutes
+     - timed out
    * - ``qmgr`` validate
      - passed, induction at depth 4
      - 55 s (9 s)
@@ -609,8 +610,10 @@ prove the bound stage by stage. Each task of ``formal/qmgr/qmgr_stage.sby`` take
 ``rtl/host/srg_qmgr_*.sv`` alone as the design under proof, with two partitions, four windows, a
 quota of one or two, the 2,048-bit build's sizes and no partition reset. The unit's inputs keep
 to the rules that its neighbours' tasks prove as assertions, or to a rule of the environment
-below. Every bound is proved by k-induction (smtbmc with yices or bitwuzla) with the progress
-invariants it needs, which are asserted and proved with it. A count of cycles is stated as a
+below. Every bound but those of the read side is proved by k-induction (smtbmc with yices or
+bitwuzla) with the progress invariants it needs, which are asserted and proved with it. The
+``read`` task does not close (results below), so the read side's bounds are stated, asserted in
+``read`` and assumed by ``stage``, but not proved. A count of cycles is stated as a
 bound that the count stays below (``<``) or reaches at most (``<=``), as the table gives it.
 
 The environment answers within ``PATIENCE`` cycles (2 in every task):
@@ -764,7 +767,8 @@ to its retirement, and the states are left within these bounds:
 
 The longest path is ``JOB_STAGE``, ``JOB_READ``, ``JOB_READY``, ``JOB_RUN`` and ``JOB_WRITE``:
 every accepted descriptor completes within 48,771 + 2 ``R`` cycles of its verdict (39,532 + R +
-8,010 + 20 + 9 + R + 1,200). A job that ends on chip takes ``JOB_ZERO`` or ``JOB_END`` instead of
+8,010 + 20 + 9 + R + 1,200), once the read side's bounds hold. Until the ``read`` task closes,
+this total is not proved. A job that ends on chip takes ``JOB_ZERO`` or ``JOB_END`` instead of
 ``JOB_READY`` and ``JOB_RUN``, which is shorter. The bound is dominated by the read memory rule:
 a burst may wait behind eight operand bursts and two descriptor reads of other jobs, one beat
 every three cycles.
@@ -812,6 +816,11 @@ We note these limits:
   ``window``) choose the key store's quiet input freely in every cycle, one bit for records at
   even slots and one for odd, so imports and generations wait beside later jobs of their
   partition.
+- The ``read`` task does not close, so the read side's bounds (a descriptor read granted within
+  8 cycles, an operand burst within 445, and a job's bursts done 437 cycles after its last grant)
+  are not proved, and neither is the completion bound that rests on them. Its invariants rank
+  the outstanding bursts in address order and count the beats ahead of each one, and the
+  induction step at depth 1 stays open.
 - The completion bound is proved stage by stage. The bounds of ``JOB_WRITE`` and ``JOB_END``, the
   wait of a job in ``JOB_STAGE`` for its partition's other job, and the total are sums of proved
   bounds worked out above, not properties of one proof. The table rules T1 to T4 are read from

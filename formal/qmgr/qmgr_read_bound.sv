@@ -141,14 +141,18 @@ module qmgr_read_bound
   // MEMORY
   // Bursts are answered in the order of their addresses. An address waits at most Patience
   // cycles, and while an accepted burst is outstanding a beat comes within Patience cycles of the
-  // previous beat or of the address. Each read ID has at most one burst, and its rank is the
-  // number of bursts granted before it and still outstanding.
+  // previous beat or of the address. Each read ID has at most one burst, its rank is the number
+  // of bursts granted before it and still outstanding, and its beats ahead are the beats still to
+  // come up to and including its own.
   typedef logic [3:0] rank_t;
 
   logic   [READ_IDS-1:0] busy_q;
   beats_t [READ_IDS-1:0] left_q;  // beats still to come
   age_t   [READ_IDS-1:0] age_q;  // cycles since the grant
   rank_t  [READ_IDS-1:0] rank_q;
+  age_t   [READ_IDS-1:0] ahead_q;
+  age_t                  total_q;  // beats still to come of every burst
+  age_t                  total;
   logic   [         4:0] count;
   age_t                  ar_wait_q;
   age_t                  gap_q;
@@ -166,9 +170,19 @@ module qmgr_read_bound
   assign r_done = r_fire && m_axi_rlast_i;
   assign head_accepted = count != '0 && !(count == 5'd1 && arvalid);
 
+  age_t left_total;
+
+  always_comb begin
+    left_total = '0;
+    for (int i = 0; i < READ_IDS; i++)
+    left_total = left_total + (busy_q[i] ? age_t'(left_q[i]) : '0);
+  end
+
   always_comb begin
     count = '0;
     for (int i = 0; i < READ_IDS; i++) count = count + 5'(busy_q[i]);
+    total = total_q - age_t'(r_fire) + (grant ? age_t'(desc_ready ? desc_cmd_i.len : opnd_cmd_i.len)
+        + 1'b1 : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,22 +191,27 @@ module qmgr_read_bound
       left_q <= '0;
       age_q <= '0;
       rank_q <= '0;
+      ahead_q <= '0;
+      total_q <= '0;
       ar_wait_q <= '0;
       gap_q <= '0;
     end else begin
       for (int i = 0; i < READ_IDS; i++) begin
         if (age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
         if (r_done && busy_q[i] && rank_q[i] != '0) rank_q[i] <= rank_q[i] - 1'b1;
+        if (r_fire && busy_q[i]) ahead_q[i] <= ahead_q[i] - 1'b1;
       end
+      total_q <= total;
       if (r_fire) begin
         left_q[m_axi_rid_i] <= left_q[m_axi_rid_i] - 1'b1;
         if (m_axi_rlast_i) busy_q[m_axi_rid_i] <= 1'b0;
       end
       if (grant) begin
-        busy_q[grant_id] <= 1'b1;
-        left_q[grant_id] <= beats_t'(desc_ready ? desc_cmd_i.len : opnd_cmd_i.len) + 1'b1;
-        age_q[grant_id]  <= '0;
-        rank_q[grant_id] <= rank_t'(count - 5'(r_done));
+        busy_q[grant_id]  <= 1'b1;
+        left_q[grant_id]  <= beats_t'(desc_ready ? desc_cmd_i.len : opnd_cmd_i.len) + 1'b1;
+        age_q[grant_id]   <= '0;
+        rank_q[grant_id]  <= rank_t'(count - 5'(r_done));
+        ahead_q[grant_id] <= total;
       end
       ar_wait_q <= (arvalid && !m_axi_arready_i) ? ar_wait_q + 1'b1 : '0;
       gap_q <= (head_accepted && !r_fire) ? gap_q + 1'b1 : '0;
@@ -217,15 +236,10 @@ module qmgr_read_bound
 
   always_comb begin
     for (int i = 0; i < READ_IDS; i++) begin
-      age_t beats;
-      beats = '0;
-      for (int k = 0; k < READ_IDS; k++) begin
-        if (busy_q[k] && rank_q[k] <= rank_q[i]) beats = beats + age_t'(left_q[k]);
-      end
       if (arvalid && arid == id_t'(i)) begin
-        due[i] = age_t'(Patience) - ar_wait_q + 1'b1 + age_t'(Patience + 1) * beats + 1'b1;
+        due[i] = age_t'(Patience) - ar_wait_q + 1'b1 + age_t'(Patience + 1) * ahead_q[i] + 1'b1;
       end else begin
-        due[i] = age_t'(Patience) - gap_q + age_t'(Patience + 1) * (beats - 1'b1) + 1'b1;
+        due[i] = age_t'(Patience) - gap_q + age_t'(Patience + 1) * (ahead_q[i] - 1'b1) + 1'b1;
       end
     end
   end
@@ -333,6 +347,7 @@ module qmgr_read_bound
       ready_after_reset :
       assert (dut.ready_q || (count == '0 && !arvalid && desc_wait_q == '0 && opnd_wait_q == '0
           && free_wait_q == '0));
+      total_counted : assert (total_q == left_total);
       free_wait_in_wait : assert (free_wait_q <= opnd_wait_q);
       done_report :
       assert (!done.valid || (done_age_q <= age_t'(BoundBurst)
@@ -360,12 +375,17 @@ module qmgr_read_bound
         if (busy_q[i]) begin
           burst_beats : assert (left_q[i] != '0 && left_q[i] <= 5'(MAX_BURST_BEATS));
           burst_rank : assert (5'(rank_q[i]) < count);
+          burst_ahead :
+          assert (age_t'(left_q[i]) <= ahead_q[i] && ahead_q[i] <= total_q
+              && (rank_q[i] != '0 || ahead_q[i] == age_t'(left_q[i]))
+              && (5'(rank_q[i]) != count - 1'b1 || ahead_q[i] == total_q));
           burst_in_time : assert (16'(age_q[i]) + 16'(due[i]) <= 16'(BoundBurst));
         end
         for (int k = 0; k < READ_IDS; k++) begin
           if (k != i && busy_q[i] && busy_q[k]) begin
             assert (rank_q[k] != rank_q[i]);
             assert (rank_q[k] > rank_q[i] || age_q[k] >= age_q[i]);
+            assert (rank_q[k] + 1'b1 != rank_q[i] || ahead_q[i] == ahead_q[k] + age_t'(left_q[i]));
           end
         end
       end

@@ -20,7 +20,7 @@ zero: mode prove
 zero: depth 24
 
 read: mode prove
-read: depth 3
+read: depth 1
 
 stage: mode prove
 stage: depth 4

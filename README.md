@@ -123,7 +123,7 @@ Every figure below names the make target that measured it.
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.03 ns beyond it (synthesis estimate), 103,694 cells, before the waiting writer's change to staging | `make synth-qmgr SYNTH_MARGIN=0.5` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
-| Queue manager completes every accepted descriptor within a bound | proved | proved stage by stage, each stage's unit alone by induction under the rules its neighbours' proofs assert, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build, with neighbours answering within 2 cycles: every accepted descriptor completes within 48,771 cycles plus twice its run time on the cores; the writer's bound, the wait for the partition's other job and the total are sums of the proved stage bounds, and the job table's own rules are not proved (`doc/test_plan.rst`, Completion bound of the queue manager) | `make formal-qmgr-completion` |
+| Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (`doc/test_plan.rst`, Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
@@ -190,14 +190,15 @@ cycles (`make test-divstep`).
   with one `return` at the end.
 - The queue manager's window and write-order properties are proved by induction with four
   windows per partition, but with one partition active at a quota of one (`make
-  formal-qmgr-window`). The completion bound is proved stage by stage (`make
+  formal-qmgr-window`). The completion bound is stated stage by stage (`make
   formal-qmgr-completion`, outside `make formal`) at two partitions, a quota of two, no partition
-  reset and a read memory that answers in address order. The writer's bound, the wait of a job for
-  its partition's other job and the total are sums of proved stage bounds, and the job table's
-  rules that the stage proofs rely on (one state a cycle, pending until staged, occupied count,
-  four jobs at most) are read from the RTL, not proved. The scheduler's proofs run at two
-  cores and three partitions with a model of the key generator, and they rely on a
-  key-generation request having no entropy words (`doc/test_plan.rst`). The key store's
+  reset and a read memory that answers in address order, and it is not proved: the read side's
+  induction (`make formal-qmgr-read`) does not close, so that target fails. The writer's bound,
+  the wait of a job for its partition's other job and the total are sums of proved stage bounds,
+  and the job table's rules that the stage proofs rely on (one state a cycle, pending until
+  staged, occupied count, four jobs at most) are read from the RTL, not proved. The scheduler's
+  proofs run at two cores and three partitions with a model of the key generator, and they rely
+  on a key-generation request having no entropy words (`doc/test_plan.rst`). The key store's
   zeroization proof is bounded to depth 40 with the frame phase left free.
 - Four proved properties have no concurrent twin in simulation (`doc/test_plan.rst`, Formal
   proofs): the scheduler's `record_used_in_budget` (the unit testbench reports more than half a CRT
