@@ -347,7 +347,7 @@ module qmgr_read_bound
       ready_after_reset :
       assert (dut.ready_q || (count == '0 && !arvalid && desc_wait_q == '0 && opnd_wait_q == '0
           && free_wait_q == '0));
-      total_counted : assert (total_q == left_total);
+      total_counted : assert (total_q == left_total && total_q <= age_t'(BeatsMax));
       free_wait_in_wait : assert (free_wait_q <= opnd_wait_q);
       done_report :
       assert (!done.valid || (done_age_q <= age_t'(BoundBurst)
@@ -375,6 +375,7 @@ module qmgr_read_bound
         if (busy_q[i]) begin
           burst_beats : assert (left_q[i] != '0 && left_q[i] <= 5'(MAX_BURST_BEATS));
           burst_rank : assert (5'(rank_q[i]) < count);
+          burst_range : assert (ahead_q[i] <= age_t'(BeatsMax) && age_q[i] <= age_t'(BoundBurst));
           burst_ahead :
           assert (age_t'(left_q[i]) <= ahead_q[i] && ahead_q[i] <= total_q
               && (rank_q[i] != '0 || ahead_q[i] == age_t'(left_q[i]))
