@@ -762,8 +762,8 @@ to its retirement, and the states are left within these bounds:
    * - ``JOB_STAGE``
      - 39,532 + ``R``
      - the partition's other job (quota two) is allocated (15,145), finishes (8,010), is taken
-       (20), runs (9 + ``R``) and, when this job writes the record that it uses, also writes
-       (1,200) and leaves its record quiet (3), after which this job is allocated (15,145)
+       (20), runs (9 + ``R``) and, when this job writes the record that the other job uses, also
+       writes (1,200) and leaves the record quiet (3), after which this job is allocated (15,145)
 
 The longest path is ``JOB_STAGE``, ``JOB_READ``, ``JOB_READY``, ``JOB_RUN`` and ``JOB_WRITE``:
 every accepted descriptor completes within 48,771 + 2 ``R`` cycles of its verdict (39,532 + R +
@@ -773,7 +773,9 @@ this total is not proved. A job that ends on chip takes ``JOB_ZERO`` or ``JOB_EN
 a burst may wait behind eight operand bursts and two descriptor reads of other jobs, one beat
 every three cycles.
 
-``make formal-qmgr-completion`` runs the stage tasks and two covers. ``stage_cover`` reaches a
+``make formal-qmgr-completion`` runs the stage tasks and two covers, and fails while ``read``
+does not close. It stays outside ``make formal``, whose processor time (1,496 s in the CI run of
+the README) leaves no room for the 361 s that the closed tasks take. ``stage_cover`` reaches a
 job that staged operand data and finished with status ``OK``, and ``writer_cover`` a job that
 came back from its core with result data, had its data bursts answered and its record written to
 the ring, and retired with status ``OK``.
