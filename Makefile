@@ -16,7 +16,8 @@ include mutants/rules.mk
 
 # CI
 # The targets of CI run side by side under one make, each timed apart with its log in build/ci.
-# Every target runs to its end, and ci fails once all have ended if any of them failed.
+# Every target runs to its end, and ci fails once all have ended if any of them failed. The
+# slowest steps of the run, from the time files beside their logs, go to build/ci/steps.txt.
 CI_TARGETS := lint test elab coverage mutants formal
 CI_DIR     := $(BUILD)/ci
 
@@ -24,6 +25,9 @@ CI_DIR     := $(BUILD)/ci
 ci: $(addprefix ci-run-,$(CI_TARGETS))
 	@cat $(foreach target,$(CI_TARGETS),$(CI_DIR)/$(target).txt) > $(CI_DIR)/summary.txt
 	@echo "ci: targets ended"; cat $(CI_DIR)/summary.txt
+	@python3 dv/coverage/steps.py $(BUILD) --top 40 > $(CI_DIR)/steps.txt \
+	  || echo "ci: the table of steps is incomplete ($(CI_DIR)/steps.txt)"
+	@head -21 $(CI_DIR)/steps.txt
 	@! grep -q ' failed ' $(CI_DIR)/summary.txt \
 	  || { echo "ci: failed targets above (logs in $(CI_DIR))"; exit 1; }
 	@echo "ci: $(CI_TARGETS) passed"

@@ -102,7 +102,7 @@ def run_test(tree, test, log, timeout, runtime_mark):
     start = time.monotonic()
     timing = log.with_suffix(".time")
     timing.unlink(missing_ok=True)
-    command = ["/usr/bin/time", "-f", "%U %S", "-o", str(timing),
+    command = ["/usr/bin/time", "-f", "%e %U %S", "-o", str(timing),
                "make", "-C", str(tree), test, "BUILD=build"]
     try:
         with log.open("w") as output:
