@@ -10,8 +10,8 @@ EQUIV        ?= eqcheck
 
 # $(call sim_run,FILELIST,TOP,SEED,EXTRA): the caller sends the output to a log, and the wall and
 # processor seconds of the run are kept beside it (the log's name with .time)
-SIM_TIME ?= tools/sim_time.sh
-sim_run = $(SIM_TIME) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
+SIM_WRAP ?= tools/sim_run.sh
+sim_run = $(SIM_WRAP) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
 
 # $(call synth_unit,TOP,FILELIST,SDC,OUTDIR): one unit alone at the slow corner, with the log,
 # the netlist and the summary of the layout estimate in OUTDIR
