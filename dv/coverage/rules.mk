@@ -9,10 +9,21 @@ COV_TARGET  := 90
 COV_SEED    := 1
 COV_JOBS    ?= 2
 COV_JOBS_top ?= 4  # the longest build, split into as many compile units as jobs
-COV_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
   --x-assign unique --x-initial unique --coverage-line --coverage-user \
-  -CFLAGS -std=c++17 -MAKEFLAGS "$(COV_OPT)" dv/coverage/coverage.vlt
+  -CFLAGS -std=c++17 dv/coverage/coverage.vlt
+
+# The runs of most benches are short beside their builds, so their C++ is compiled without
+# optimisation. The core testbenches and the top level run long enough to repay -O1.
+COV_OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_OPT_LONG  ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_LONG_RUNS ?= core core_ecc top
+cov_opt = $(if $(filter $(1),$(COV_LONG_RUNS)),$(COV_OPT_LONG),$(COV_OPT))
+
+# Verilator's run-time library is the same C++ for every bench, so ccache compiles it once a run
+# when it is installed. The bench's own files use precompiled headers, which ccache passes on.
+COV_CCACHE := $(if $(shell command -v ccache),OBJCACHE=ccache)
+COV_CCACHE_DIR = $(abspath $(BUILD))/ccache
 COV_RUN_FLAGS = +verilator+seed+$(COV_SEED) +verilator+rand+reset+2
 
 # cover points bound into the units that hold them
@@ -149,7 +160,8 @@ define cov_bench_rules
 $(COV_BUILD)/$(1).built: $(COV_INPUTS_$(1)) FORCE
 	@mkdir -p $(COV_BUILD)/$(1); binary=$(COV_BUILD)/$(1)/obj/Vtb; \
 	  before=$$$$(stat -c %Y.%s $$$$binary 2>/dev/null || true); TIMEFORMAT='%R %U %S'; \
-	  if { time $(VERILATOR) $(COV_VERILATOR_FLAGS) \
+	  if { time CCACHE_DIR=$(COV_CCACHE_DIR) $(VERILATOR) $(COV_VERILATOR_FLAGS) \
+	    -MAKEFLAGS "$(call cov_opt,$(1)) $(COV_CCACHE)" \
 	    --build-jobs $(or $(COV_JOBS_$(1)),$(COV_JOBS)) -f $(word 1,$(COV_$(1))) \
 	    --top-module $(word 2,$(COV_$(1))) $(wordlist 3,99,$(COV_$(1))) --Mdir $(COV_BUILD)/$(1)/obj \
 	    -o Vtb > $(COV_BUILD)/$(1)/build.log 2>&1; } 2> $(COV_BUILD)/$(1)/build.try; then \
