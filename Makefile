@@ -18,7 +18,9 @@ include mutants/rules.mk
 # The targets of CI run side by side under one make, each timed apart with its log in build/ci.
 # Every target runs to its end, and ci fails once all have ended if any of them failed. The
 # slowest steps of the run, from the time files beside their logs, go to build/ci/steps.txt.
-CI_TARGETS := lint test elab coverage mutants formal
+# On few processors the targets share them in this order, so the suite, whose steps fill any
+# processor left over, starts first beside the proofs, whose longest task is the longest step.
+CI_TARGETS := test formal mutants lint elab coverage
 CI_DIR     := $(BUILD)/ci
 
 .PHONY: ci ci-targets
@@ -58,8 +60,13 @@ KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
 # targets (doc/test_plan.rst, section CI).
 TESTS += perf-flood
 
+# The longest steps of the suite are started first, so that on few processors it ends on short
+# steps. The list follows their single-processor times (doc/test_plan.rst, CI).
+TEST_FIRST = $(COV_BUILD)/top.built $(COV_BUILD)/qmgr.built perf-flood test-core test-core-ecc \
+  $(COV_BUILD)/core.built $(COV_BUILD)/regs.built $(COV_BUILD)/keystore.built
+
 .PHONY: test
-test: $(filter-out $(KNOWN_FAILING),$(TESTS)) $(addprefix known-failing-,$(KNOWN_FAILING))
+test: $(TEST_FIRST) $(filter-out $(KNOWN_FAILING),$(TESTS)) $(addprefix known-failing-,$(KNOWN_FAILING))
 	@echo "test: $(words $(filter-out $(KNOWN_FAILING),$(TESTS))) test targets passed, \
 	  $(words $(KNOWN_FAILING)) known failures failed as listed"
 
