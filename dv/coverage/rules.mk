@@ -14,10 +14,11 @@ COV_VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   -CFLAGS -std=c++17 dv/coverage/coverage.vlt
 
 # The runs of most benches are short beside their builds, so their C++ is compiled without
-# optimisation. The core testbenches and the top level run long enough to repay -O1.
+# optimisation. The core testbenches, the multiplier at two PEs and the top level run long enough
+# to repay -O1.
 COV_OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_OPT_LONG  ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-COV_LONG_RUNS ?= core core_ecc top
+COV_LONG_RUNS ?= core core_ecc mmul2 top
 cov_opt = $(if $(filter $(1),$(COV_LONG_RUNS)),$(COV_OPT_LONG),$(COV_OPT))
 
 # Verilator's run-time library is the same C++ for every bench, so ccache compiles it once a run
