@@ -43,7 +43,8 @@ COV_mmul2     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=2 $(MMUL_DEFINES) $(a
 COV_mmul8     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=8 $(MMUL_DEFINES) $(abspath $(MODEL_LIB))
 COV_bnalu    := dv/bnalu/bnalu.f tb_bnalu
 COV_core      = dv/core/core_tb.f tb_srg_core $(COV_ECC_COVER) $(abspath $(MODEL_LIB))
-COV_qmgr     := dv/qmgr/qmgr_tb.f tb_qmgr $(COV_QMGR_COVER)
+# Verilator's gate optimisation took most of the queue manager's conversion, so it is off there.
+COV_qmgr     := dv/qmgr/qmgr_tb.f tb_qmgr $(COV_QMGR_COVER) -fno-gate
 COV_regs     := dv/regs/regs.f tb_regs $(abspath dv/regs/regs_header.c)
 COV_keystore := dv/keystore/keystore.f tb_keystore $(COV_KEYSTORE_COVER)
 COV_entropy  := dv/keystore/entropy.f tb_entropy $(COV_ENTROPY_COVER)
