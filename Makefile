@@ -62,9 +62,10 @@ TESTS += perf-flood
 
 # The longest steps of the suite are started first, so that on few processors it ends on short
 # steps. The list follows their single-processor times (doc/test_plan.rst, CI).
-TEST_FIRST = $(COV_BUILD)/top.built $(COV_BUILD)/qmgr.built test-top-small-ecc_import perf-flood \
-  test-top-small-ecc_sign_p256 test-top-small-ecc_verify_p256 test-core test-top-small-ecc_x25519 \
-  test-core-ecc test-top-one-ecc_nonce_p256 test-top-default-crt
+TEST_FIRST = $(COV_BUILD)/top.built test-top-small-ecc_mixed test-top-small-ecc_import perf-flood \
+  test-top-small-ecc_sign_p256 test-top-small-ecc_verify_p256 test-top-small-ecc_part_reset \
+  test-core $(COV_BUILD)/qmgr.built test-top-small-ecc_x25519 test-core-ecc \
+  test-top-one-ecc_nonce_p256 test-top-default-crt
 
 # Without this, .SECONDARY would leave the steps that are not phony to be made where a later
 # target first needs them.
