@@ -804,7 +804,7 @@ data that the suite left and runs nothing again.
      - 4 signing keys with the directed cases (``core``), 2 random private jobs a curve
        (``core_ecc``)
      - the CI cases
-     - ``test-core-short``, ``test-core-ecc-short``
+     - ``test-core-ecc-short`` (the core's rows run ``test-top-small-modexp``), ``test-core-short``
    * - top
      - ``COV_TOP_TESTS`` on the two-core build
      - the rest of ``TOP_CI_SMALL`` and the other builds
@@ -862,6 +862,24 @@ C++ that did not compile in half an hour. Verilator joins its C++ files into as 
 units as it has build jobs, so the top-level build takes four (``COV_JOBS_top``) and the unit
 builds two (``COV_JOBS``). Under ``make -j``, Verilator's compiles take their slots from the
 calling make, so the job count of that call bounds every compiler and run together.
+
+The C++ of a bench whose runs are short beside its build is compiled at ``-O0`` (``COV_OPT``). Only
+the core testbenches, the multiplier at two PEs and the top level, whose runs take from half a
+minute to several minutes, keep ``-O1`` for their model code (``COV_LONG_RUNS``). At ``-O1`` the
+key store's build took 205 s of processor time and its run 5 s. Its build at ``-O0`` took 102 s on
+a processor that other work loaded, which inflates the figure. Verilator's run-time library
+(``verilated.cpp`` and four more files) is the same C++ for every bench and took about 24 s of each
+build, so it goes through ccache, which ``.ci/run`` installs, and is compiled once a run. Without
+ccache the builds compile it each time as before. Verilator itself took 479 s of the queue
+manager's 847 s build (``Walltime`` in its ``build.log``), and its statistics (``--stats``) put 85%
+of that in the gate optimisation (``077_gate``). That bench is therefore built with ``-fno-gate``.
+At ``-O0`` and without the gate optimisation its build took 166 s of processor time and its run 86
+s, against 811 s and 9 s at ``-O1`` with it, and the run printed the same lines. At ``-O0`` with
+the gate optimisation the build took 630 s and the run 89 s, so the optimisation does not speed the
+run, and the longer run comes from ``-O0``. The top level's build, which also holds the queue
+manager, is made without it too. There Verilator took 90 s of processor time, and the whole build
+at ``-O1`` 1,002 s on a loaded machine, against 1,134 s in the ``.ci/run`` of 0ecba85 on eight free
+processors, while ``key_isolation`` ran in 44 s and ``modexp`` in 2 s, against 48 s and 2 s there.
 
 Results
 ~~~~~~~
@@ -1129,13 +1147,17 @@ kill, and when more than two rows are waived. ``make mutants MUTANT_JOBS=2`` set
 rows that run at once (half the processors by default), and ``python3 mutants/run.py --ids``
 runs single rows.
 
-Each row names the shortest simulator target that kills it, one build of one testbench where
-one is enough (``test-mmul-pe8``, ``test-qmgr-build-default``, ``test-keystore-default``,
-``test-core-short`` and the like), never a target that builds under Verilator. A mutant's copy
-of the tree takes the build folder of its test's baseline, with the file times kept, so the case
-files, fixtures and models, which do not depend on the RTL, are not made again. The run prints
-the wall and processor seconds of every baseline and row, and keeps them in
-``build/mutants/results.tsv``.
+Each row names the shortest simulator target that kills it, one build of one testbench where one is
+enough (``test-mmul-pe8``, ``test-qmgr-build-default``, ``test-keystore-default``,
+``test-core-ecc-short`` and the like), never a target that builds under Verilator. The four core
+rows (M007, M015, M017 and M027) name ``test-top-small-modexp``, which kills each of them in 13 to
+14 s of processor time on a loaded processor. ``test-core-short`` ran each to its end or near it
+(66, 53, 108 and 9 s in the baseline of CI), and its own unmutated run took 154 s. M014 names the
+minimum build of the queue manager's testbench (``test-qmgr-build-min``), whose assertions catch it
+in 37 s on a loaded processor, where the default build ran 124 s. A mutant's copy of the tree takes
+the build folder of its test's baseline, with the file times kept, so the case files, fixtures and
+models, which do not depend on the RTL, are not made again. The run prints the wall and processor
+seconds of every baseline and row, and keeps them in ``build/mutants/results.tsv``.
 
 A proof writes the row's file with the fault applied and its module renamed, and proves it equal
 to the original by SymbiYosys on a miter that compares every output in every cycle from reset.
@@ -1156,81 +1178,155 @@ CI
 
 CI runs ``.ci/run``. It installs the Debian packages that the flow needs beside the tools of the
 machine, then calls ``make -j ci`` on every processor. ``make ci`` runs the targets of
-``CI_TARGETS`` in the Makefile (lint, test, elab, coverage, mutants and formal) side by side, each
-in a make of its own whose output goes to ``build/ci/TARGET.log``, and prints one line a target
-with its result, wall time and processor time. Coverage starts once the test suite has ended,
-because it only merges and checks the data of the suite's Verilator runs, so the Verilator builds
-and runs count in the time of ``make test``. Every target runs to its end, and ``make ci`` fails
-after that if any target failed. ``.ci/run`` then prints the whole run's wall time and the user
-and system time of every process it started, package installation included, and keeps the
-figures in ``build/ci``.
+``CI_TARGETS`` in the Makefile (test, formal, mutants, lint, elab and coverage) side by side,
+each in a make of its own whose output goes to ``build/ci/TARGET.log``, and prints one line a
+target with its result, wall time and processor time. Coverage starts once the test suite has
+ended, because it only merges and checks the data of the suite's Verilator runs, so the
+Verilator builds and runs count in the time of ``make test``. Every target runs to its end, and
+``make ci`` fails after that if any target failed. ``.ci/run`` then prints the whole run's wall
+time and the user and system time of every process it started, package installation included,
+and keeps the figures in ``build/ci``.
 
 In ``make test`` every stimulus runs once (Coverage, Runs shared with the unit tests), and the
 known failures run beside the other tests. A known failure counts only when its test ran to a
 failure of its own (a message raised in the run or a count of failed checks), so a build error
 or a missing tool fails the suite. Lint reads each unit list once per RAM mapping with all of the
-list's tops, where it read each top on its own before.
+list's tops.
 
 The aim is the whole of CI, coverage included, within 75 minutes on two processors and near 30
-minutes on eight, which leaves about 8,000 s of processor time. One ``make -j8 ci`` of commit
-839c16a, on a machine of eight processors that other work loaded to an average of about 15,
-printed these figures:
+minutes on eight.
+
+Step times
+~~~~~~~~~~
+
+Every simulation keeps its wall and processor seconds in a ``.time`` file beside its log
+(``tools/sim_run.sh``), and so do the coverage builds and runs and the mutant rows
+(``build/mutants/<row>.time``). ``python3 dv/coverage/steps.py build`` prints the slowest steps
+of a build folder with the totals of each kind, and ``make ci`` writes the table to
+``build/ci/steps.txt`` at the end of every run.
+
+Sharing two processors
+~~~~~~~~~~~~~~~~~~~~~~
+
+Under ``make -j2`` two targets run at a time, and the steps of a target take the second processor
+only while the other target leaves it free. The suite is the largest target and the proofs hold the
+longest single steps, so ``CI_TARGETS`` starts them first, and the mutants, lint and elaboration
+follow the proofs. Inside the suite the longest steps start first (``TEST_FIRST``: the top level's
+Verilator build, its ``ecc_mixed``, ``ecc_import``, ``ecc_sign_p256``, ``ecc_verify_p256``,
+``ecc_part_reset`` and ``ecc_x25519``, ``perf-flood``, the two core testbenches, the queue
+manager's Verilator build, and the top level's ``ecc_nonce_p256`` on the one-core build and ``crt``
+on the default build), so that the suite ends on shorter runs. The Makefile keeps every target as
+secondary, and make then leaves a listed step that is not phony to be made where a later target
+first needs it, so the list is also given to ``.NOTINTERMEDIATE``. In the baseline below the
+targets ran in the old order (lint, test, elab, coverage, mutants, formal). Lint, elaboration and
+the mutants then held one processor for the first 39 minutes and the proofs after them, while the
+suite ran one step at a time on the other.
+
+The simulator runs a second thread beside the one that simulates, also with ``--threads 1``. In
+the baseline that thread took 20% to 50% of each simulation's processor time, read per thread
+while the runs went on (``top/default_crt`` 77 of 174 s, ``top/one_ecc_nonce_p256`` 58 of
+181 s, the key store's unit test 13 of 28 s, ``core_tb/sim_short`` 39 of 144 s). On a processor
+of its own the thread yields to its simulation: ``make test-top-small-kg_rsa_e65537`` took 65 s
+of wall and 65 s of processor time pinned to one processor, against 55 s and 136 s on eight free
+ones. Every simulation is therefore pinned to a processor that no other simulation holds, and
+runs unpinned only when every processor is held (``tools/README.rst``). The simulator's
+single-thread mode is slower. On one loaded processor the same test took 116 s of processor time
+with it, 77 s with ``--threads 1`` alone and 69 s pinned with the default options.
+
+The coverage builds of benches with short runs are compiled at ``-O0``, and Verilator's run-time
+library once a run through ccache. The benches that hold the queue manager (its own and the top
+level) are built without Verilator's gate optimisation (Coverage, Top level).
+
+These single-processor costs were measured one step at a time on processors that other work
+loaded to a load average of 20 to 60, which inflates processor time against an idle machine.
+The figures before the change are those of the baseline below, which ran at ``-O1`` without
+ccache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Processor
+     - Before
+   * - coverage build of the queue manager, ``-O0`` and ``-fno-gate``, and its run
+     - 166 s, 86 s
+     - 811 s, 9 s
+   * - coverage build of the register file at ``-O0``, with ccache
+     - 78 s
+     - 207 s
+   * - coverage build of the key store at ``-O0``, without ccache, and its run
+     - 102 s, 33 s
+     - 205 s, 5 s
+   * - coverage builds of the scheduler, the guard, the entropy FIFOs and the key generator's
+       fetch unit at ``-O0``, with ccache
+     - 34, 23, 4 and 5 s
+     - 86, 53, 29 and 24 s
+   * - Verilator's run-time library, compiled in every coverage build without ccache
+     - 25 s
+     -
+   * - Verilator lint of the default build, one RAM mapping
+     - 63 s
+     -
+   * - Verilator lint of the queue manager's unit list, one RAM mapping
+     - 33 s
+     -
+   * - key store unit test on the simulator, pinned
+     - 43 s
+     - 28 s unpinned, 13 s of it the second thread
+   * - ``test-top-small-kg_rsa_e65537``, pinned
+     - 69 s
+     -
+
+Runs
+~~~~
+
+The ``.ci/run`` of commit 0ecba85 on a clean clone with an empty ``HOME`` and eight processors
+that ran nothing else passed in 2,498 s of wall time and 17,734 s of processor time (``make test``
+13,322 s, ``make mutants`` 2,118 s, ``make formal`` 1,496 s, ``make lint`` 777 s). The baseline
+of this section is the ``.ci/run`` of commit b6e406c on a clean clone with an empty ``HOME``,
+pinned to two processors (``taskset -c 0,1 bash .ci/run``) while other work ran on the other six.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Result
-     - Wall
-     - Processor
+     - b6e406c wall
+     - b6e406c processor
    * - ``make lint``
-     - passed
-     - 871 s
-     - 793 s
-   * - ``make test``
-     - passed
-     - 3,149 s
-     - 11,717 s
+     - 597 s
+     - 569 s
    * - ``make elab``
-     - passed
-     - 25 s
-     - 12 s
-   * - ``make coverage``
-     - passed (97.6% of lines, 98.6% of branches, 49 of 49 cover bins)
-     - 438 s
-     - 1,029 s
+     - 82 s
+     - 13 s
    * - ``make mutants``
-     - failed (54 rows, 49 killed, 1 proved equivalent, 1 waived, 3 timed out)
-     - 2,134 s
-     - 2,160 s
+     - 1,670 s
+     - 1,625 s
    * - ``make formal``
-     - passed
-     - 1,714 s
-     - 1,558 s
+     - 1,600 s
+     - 1,354 s
+   * - ``make test``
+     - not ended after 6,500 s
+     -
+   * - ``make coverage``
+     - not started
+     -
    * - whole run
-     - failed on the mutants
-     - 3,587 s
-     - 17,269 s
+     - not ended after 6,500 s
+     -
 
-The three key store rows that timed out (M012, M023, M054) ran the key store's testbench to its
-end after the first failed check, or to a watchdog of 50 ms of simulated time after a hang. The
-testbench now stops after twenty mismatches and its watchdog is 1 ms, about twice a full run
-(419 us), and the three rows are killed in 9, 31 and 11 s (``python3 mutants/run.py
-mutants/table.tsv --ids M012 M023 M054``). The core testbenches' coverage runs, which ran after the
-suite inside ``make coverage``, now run with the tests.
+In that run the suite's simulations that the per-thread reading caught (52 of them, all but the
+first minutes of the suite) took 5,333 s of processor time, 1,948 s of it in the
+simulator's second thread. The ``.ci/run`` of these changes, pinned to two processors in the same
+way, has not yet given its figures.
 
-The ``.ci/run`` of commit 0ecba85, which holds these changes, on a clean clone with an empty
-``HOME`` and eight processors that ran nothing else, passed in 2,498 s of wall time and 17,734 s
-of processor time: ``make lint`` 529 s wall and 777 s processor, ``make test`` 2,491 s and
-13,322 s, ``make elab`` 16 s and 12 s, ``make coverage`` 3 s and 5 s (97.6% of lines, 98.6% of
-branches, 47 of 47 cover bins), ``make mutants`` 649 s and 2,118 s (every row killed, proved or
-waived), and ``make formal`` 1,122 s and 1,496 s.
-
-CI misses its aim by far. Its 17,734 s of processor time is about 2.4 hours on two processors,
-and the suite alone takes 13,322 s. Most of the suite is the top level's ECC, key-generation and
-key-record tests and its other builds on the simulator, and the Verilator builds (3,676 s). The
-order of the long jobs also matters on eight processors: the top level's Verilator build started
-about 38 minutes into the run and set the end of the suite.
+The four core mutant rows now run against ``test-top-small-modexp`` and M014 against the queue
+manager's minimum build (Mutants), which by the figures above spares about 400 s of
+processor time. What remains is the top level's Verilator build, the Verilator lint of the five
+builds (about 60 s each per RAM mapping), the top level's ECC tests on the simulator
+(``ecc_sign_p256`` alone took 295 s of processor time in the baseline), and two ECC sequencer
+rows that run their whole test before the fault shows (M042 148 s and M040 120 s). The core
+testbenches' simulator runs also repeat the directed cases and the first signing keys or private
+jobs that their coverage runs take.
 
 ``perf-flood`` is part of ``make test`` (332 s of processor time in an earlier run), while
 ``perf-sign`` and ``perf-fair`` stay outside CI. They took 812 s and 777 s of processor time, and

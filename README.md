@@ -84,8 +84,10 @@ simulator runs the other configurations of the units, the rest of the top-level 
 failures among them, beside the others) and the CI cases of the two core testbenches, whose
 coverage runs repeat a part of those cases (`doc/test_plan.rst`, sections Coverage and CI). CI runs `.ci/run`, which installs the
 packages it needs (make, a C compiler, Perl, OpenSSL's headers, Python and its cryptography
-package, and `time`), calls `make -j$(nproc) ci` and prints the wall and processor time of the
-whole run. The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
+package, `time` and ccache), calls `make -j$(nproc) ci` and prints the wall and processor time
+of the whole run. Every simulation and Verilator build keeps its wall and processor seconds
+beside its log, and `make ci` lists the slowest steps in `build/ci/steps.txt` (`python3
+dv/coverage/steps.py build` prints the same table for any build folder). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
 test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make test-top-keygen-long`,
 `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make synth`
@@ -178,11 +180,14 @@ cycles (`make test-divstep`).
   result. LVS has not been run, because the flow has no LVS step for this PDK and the SRAM macros
   have no netlists.
 - CI misses its time aim of 75 minutes on two processors (and near 30 on eight). The `.ci/run` of
-  commit 0ecba85 on eight processors passed in 2,498 s of wall time and 17,734 s of processor
-  time, about 2.5 hours on two processors (`make test` 13,322 s, `make mutants` 2,118 s, `make
-  formal` 1,496 s, `make lint` 777 s). Most of the suite is the top level's ECC,
-  key-generation and key-record tests and its other builds on the simulator, and the Verilator
-  builds (`doc/test_plan.rst`, CI).
+  commit b6e406c pinned to two processors was still in `make test` after 6,500 s of wall
+  time (`make lint` 597 s, `make mutants` 1,670 s and `make formal` 1,600 s beside it). Since
+  then the simulations are pinned to a processor each, the coverage builds of short-running
+  benches are compiled at `-O0`, those that hold the queue manager without Verilator's gate
+  optimisation, the longest steps start first and five mutant rows run shorter tests. The
+  `.ci/run` of these changes pinned to two processors has not yet given its figures. The top
+  level's ECC tests on the simulator, its Verilator build and lint remain the largest steps
+  (`doc/test_plan.rst`, CI).
 - Coverage is measured on the unit testbenches and on the coverage set of the two-core top-level
   build only. The top level's ECC, key-generation and performance tests, and the other builds,
   run on the simulator, which counts no coverage (`doc/test_plan.rst`, Coverage).
