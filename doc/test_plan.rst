@@ -879,7 +879,8 @@ the gate optimisation the build took 630 s and the run 89 s, so the optimisation
 run, and the longer run comes from ``-O0``. The top level's build, which also holds the queue
 manager, is made without it too. There Verilator took 90 s of processor time, and the whole build
 at ``-O1`` 1,002 s on a loaded machine, against 1,134 s in the ``.ci/run`` of 0ecba85 on eight free
-processors, while ``key_isolation`` ran in 44 s and ``modexp`` in 2 s, against 48 s and 2 s there.
+processors, while ``charges`` ran in 93 s, ``key_isolation`` in 44 s and ``modexp`` in 2 s, against
+104 s, 48 s and 2 s there.
 
 Results
 ~~~~~~~
