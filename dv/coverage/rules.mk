@@ -44,7 +44,7 @@ COV_mmul8     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=8 $(MMUL_DEFINES) $(a
 COV_bnalu    := dv/bnalu/bnalu.f tb_bnalu
 COV_core      = dv/core/core_tb.f tb_srg_core $(COV_ECC_COVER) $(abspath $(MODEL_LIB))
 # Verilator's gate optimisation took most of the queue manager's conversion and did not speed its
-# run, so it is off in the builds that hold the queue manager.
+# run, so it is off there.
 COV_qmgr     := dv/qmgr/qmgr_tb.f tb_qmgr $(COV_QMGR_COVER) -fno-gate
 COV_regs     := dv/regs/regs.f tb_regs $(abspath dv/regs/regs_header.c)
 COV_keystore := dv/keystore/keystore.f tb_keystore $(COV_KEYSTORE_COVER)
@@ -56,7 +56,7 @@ COV_core_ecc  = $(CORE_ECC_FILES) $(CORE_ECC_TOP) $(COV_ECC_COVER)
 COV_keygen    = $(KEYGEN_BUILD)/keygen.f tb_keygen $(abspath $(KEYGEN_ECC).so) \
   -LDFLAGS -Wl,-rpath,$(abspath $(KEYGEN_BUILD))
 COV_keygen_fetch := dv/keygen/keygen_fetch.f tb_keygen_fetch
-COV_top       = dv/top/tb_top.f tb_top -fno-gate +define+TB_NO_LONG_TESTS $(COV_SCHED_COVER) \
+COV_top       = dv/top/tb_top.f tb_top +define+TB_NO_LONG_TESTS $(COV_SCHED_COVER) \
   $(COV_QMGR_COVER) $(COV_KEYSTORE_COVER) $(COV_ENTROPY_COVER) $(COV_ECC_COVER) \
   $(abspath $(TOP_TLM_LIB).so) -LDFLAGS -Wl,-rpath,$(abspath $(TOP_BUILD))
 
