@@ -876,11 +876,10 @@ of that in the gate optimisation (``077_gate``). That bench is therefore built w
 At ``-O0`` and without the gate optimisation its build took 166 s of processor time and its run 86
 s, against 811 s and 9 s at ``-O1`` with it, and the run printed the same lines. At ``-O0`` with
 the gate optimisation the build took 630 s and the run 89 s, so the optimisation does not speed the
-run, and the longer run comes from ``-O0``. The top level's build, which also holds the queue
-manager, is made without it too. There Verilator took 90 s of processor time, and the whole build
-at ``-O1`` 1,002 s on a loaded machine, against 1,134 s in the ``.ci/run`` of 0ecba85 on eight free
-processors, while ``charges`` ran in 93 s, ``key_isolation`` in 44 s and ``modexp`` in 2 s, against
-104 s, 48 s and 2 s there.
+run, and the longer run comes from ``-O0``. The top level's build keeps the gate optimisation.
+There Verilator took 67 s of the build's 1,112 s of processor time in the baseline of CI and the
+C++ compiler the rest, and a build without it, tried on a loaded machine, was no cheaper (1,002 s)
+while its runs took as long as before (``charges`` 93 s, ``key_isolation`` 44 s).
 
 Results
 ~~~~~~~
@@ -1235,8 +1234,8 @@ single-thread mode is slower. On one loaded processor the same test took 116 s o
 with it, 77 s with ``--threads 1`` alone and 69 s pinned with the default options.
 
 The coverage builds of benches with short runs are compiled at ``-O0``, and Verilator's run-time
-library once a run through ccache. The benches that hold the queue manager (its own and the top
-level) are built without Verilator's gate optimisation (Coverage, Top level).
+library once a run through ccache. The queue manager's own bench is built without Verilator's gate
+optimisation (Coverage, Top level).
 
 These single-processor costs were measured one step at a time on processors that other work
 loaded to a load average of 20 to 60, which inflates processor time against an idle machine.

@@ -180,14 +180,13 @@ cycles (`make test-divstep`).
   result. LVS has not been run, because the flow has no LVS step for this PDK and the SRAM macros
   have no netlists.
 - CI misses its time aim of 75 minutes on two processors (and near 30 on eight). The `.ci/run` of
-  commit b6e406c pinned to two processors was still in `make test` after 6,500 s of wall
-  time (`make lint` 597 s, `make mutants` 1,670 s and `make formal` 1,600 s beside it). Since
-  then the simulations are pinned to a processor each, the coverage builds of short-running
-  benches are compiled at `-O0`, those that hold the queue manager without Verilator's gate
-  optimisation, the longest steps start first and five mutant rows run shorter tests. The
-  `.ci/run` of these changes pinned to two processors has not yet given its figures. The top
-  level's ECC tests on the simulator, its Verilator build and lint remain the largest steps
-  (`doc/test_plan.rst`, CI).
+  commit b6e406c pinned to two processors was still in `make test` after 6,500 s of wall time (`make
+  lint` 597 s, `make mutants` 1,670 s and `make formal` 1,600 s beside it). Since then the
+  simulations are pinned to a processor each, the coverage builds of short-running benches are
+  compiled at `-O0`, the queue manager's without Verilator's gate optimisation, the longest steps
+  start first and five mutant rows run shorter tests. The `.ci/run` of these changes pinned to two
+  processors has not yet given its figures. The top level's ECC tests on the simulator, its
+  Verilator build and lint remain the largest steps (`doc/test_plan.rst`, CI).
 - Coverage is measured on the unit testbenches and on the coverage set of the two-core top-level
   build only. The top level's ECC, key-generation and performance tests, and the other builds,
   run on the simulator, which counts no coverage (`doc/test_plan.rst`, Coverage).
