@@ -16,14 +16,20 @@ include mutants/rules.mk
 
 # CI
 # The targets of CI run side by side under one make, each timed apart with its log in build/ci.
-# Every target runs to its end, and ci fails once all have ended if any of them failed.
-CI_TARGETS := lint test elab coverage mutants formal
+# Every target runs to its end, and ci fails once all have ended if any of them failed. The
+# slowest steps of the run, from the time files beside their logs, go to build/ci/steps.txt.
+# On few processors the targets share them in this order, so the suite, whose steps fill any
+# processor left over, starts first beside the proofs, whose longest task is the longest step.
+CI_TARGETS := test formal mutants lint elab coverage
 CI_DIR     := $(BUILD)/ci
 
 .PHONY: ci ci-targets
 ci: $(addprefix ci-run-,$(CI_TARGETS))
 	@cat $(foreach target,$(CI_TARGETS),$(CI_DIR)/$(target).txt) > $(CI_DIR)/summary.txt
 	@echo "ci: targets ended"; cat $(CI_DIR)/summary.txt
+	@python3 dv/coverage/steps.py $(BUILD) --top 40 > $(CI_DIR)/steps.txt \
+	  || echo "ci: the table of steps is incomplete ($(CI_DIR)/steps.txt)"
+	@head -21 $(CI_DIR)/steps.txt
 	@! grep -q ' failed ' $(CI_DIR)/summary.txt \
 	  || { echo "ci: failed targets above (logs in $(CI_DIR))"; exit 1; }
 	@echo "ci: $(CI_TARGETS) passed"
@@ -54,8 +60,19 @@ KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
 # targets (doc/test_plan.rst, section CI).
 TESTS += perf-flood
 
+# The longest steps of the suite are started first, so that on few processors it ends on short
+# steps. The list follows their single-processor times (doc/test_plan.rst, CI).
+TEST_FIRST = $(COV_BUILD)/top.built test-top-small-ecc_mixed test-top-small-ecc_import perf-flood \
+  test-top-small-ecc_sign_p256 test-top-small-ecc_verify_p256 test-top-small-ecc_part_reset \
+  test-core $(COV_BUILD)/qmgr.built test-top-small-ecc_x25519 test-core-ecc \
+  test-top-one-ecc_nonce_p256 test-top-default-crt
+
+# Without this, .SECONDARY would leave the steps that are not phony to be made where a later
+# target first needs them.
+.NOTINTERMEDIATE: $(TEST_FIRST)
+
 .PHONY: test
-test: $(filter-out $(KNOWN_FAILING),$(TESTS)) $(addprefix known-failing-,$(KNOWN_FAILING))
+test: $(TEST_FIRST) $(filter-out $(KNOWN_FAILING),$(TESTS)) $(addprefix known-failing-,$(KNOWN_FAILING))
 	@echo "test: $(words $(filter-out $(KNOWN_FAILING),$(TESTS))) test targets passed, \
 	  $(words $(KNOWN_FAILING)) known failures failed as listed"
 
