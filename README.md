@@ -116,7 +116,7 @@ Every figure below names the make target that measured it.
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow` | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,549/2,612), 98.6% of branches (1,716/1,740), 47 of 47 cover bins, at commit 0ecba85 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with at least 0.46 ns on every path (synthesis estimate of the layout, run with 0.5 ns of setup margin, which it misses by 0.04 ns), 1,246,462 cells, 127,366 registers, 22.9 mm², at commit 8b107f7, on the constraints before the bus clock's latency was modelled | `make synth` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | misses by 0.29 ns from the validator's `part_q` through the window comparators to `window_ok_q` (synthesis estimate of the layout, run with 0.5 ns of setup margin, which it misses by 0.79 ns); the next latest path, from a core's operand RAM to the RSA sequencer's `digit_slot_q`, keeps 0.70 ns; 1,247,144 cells, 127,816 registers, 23.0 mm², at commit 611f816 | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.008 ns beyond it (synthesis estimate), 50,162 cells | `make synth-sched SYNTH_MARGIN=0.5` |
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets, and with 0.5 ns of setup margin misses by 0.012 ns on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, while the lookup's path from its registered request to `grant_length_q` keeps 0.256 ns beyond the margin (synthesis estimate), 124,947 cells, 9,657 registers | `make synth-keystore SYNTH_MARGIN=0.5` |
@@ -149,15 +149,18 @@ cycles (`make test-divstep`).
 ## Known issues
 
 - `make synth` synthesizes the default build with 0.5 ns of setup margin, because synthesis
-  otherwise spends all spare time on area and a met clock then shows no margin. At commit 8b107f7
-  it misses that margin by 0.04 ns, so every path keeps at least 0.46 ns at 96 MHz by the
-  estimate. The latest paths start at SRAM macro outputs, which arrive 6.6 to 7.4 ns into the
-  cycle at the slow corner: the core's feedback RAM into the multiplier's quotient term register,
-  and the operand RAMs into the sequencer's scan and digit registers. More margin there needs a
-  register after the macros, which would change the core's cycle counts. The estimate moves by
-  0.1 ns and more between changes (one run missed by 1.45 ns on the validator's status, which is
-  now registered). The full build has not been synthesized since the waiting writer's change to
-  staging and the port constraints' clock latency.
+  otherwise spends all spare time on area and a met clock then shows no margin. At commit 611f816
+  it misses that margin by 0.79 ns, so the default build misses 96 MHz by 0.29 ns by the
+  estimate. The late path runs from the validator's `part_q` through the multiplexer of the
+  partition's windows and the range comparators to `window_ok_q`, some 50 cells deep, in the
+  eight-partition build (the layout build, with two partitions, does not list it among its latest
+  paths). `make synth-qmgr SYNTH_MARGIN=0.5` met the margin on the same RTL of the queue manager,
+  so the estimate of this path moves by about 0.8 ns between the unit and the whole design. The path needs a register stage
+  between the window multiplexer and the comparators, or the window bounds of the job's partition
+  registered when the partition is taken. The next latest paths keep 0.70 ns and start at SRAM
+  macro outputs, which arrive 6.6 to 7.4 ns into the cycle at the slow corner, into the RSA
+  sequencer's `digit_slot_q`. The estimate moves by 0.1 ns and more between changes (one run
+  missed by 1.45 ns on the validator's status before the window result was registered).
 - `make pnr` at commit a8c82d0 (the design before the waiting writer's change) routes all
   626,332 nets with no router DRC violation and a connected power grid, but misses slow-corner
   setup by 0.516 ns, from the validator's `lookup_slot_q` through the key store's overlap
