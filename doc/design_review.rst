@@ -314,10 +314,10 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        slot in the setup phase, and the read and the owner write's check read the owner table in
        the access phase, so no path runs from ``PADDR`` through the table into a register.
        PREADY stays high in the first access cycle.
-     - ``test-regs``; ``test-top-small-reset_access``; ``make pnr`` at commit a8c82d0, before the
-       owner table moved to the access phase, missed by 0.466 ns from ``apb_paddr_i`` to the
-       register file's ``read_q``, under input constraints that were 0.54 ns optimistic at the slow
-       corner, and the layout has not been run since
+     - ``test-regs``; ``test-top-small-reset_access``; ``make pnr`` at commit 611f816 meets setup
+       on every APB input at the slow corner, the worst path (``apb_paddr_i`` to the owner table
+       ``owner_q``) keeping 0.33 ns. At commit a8c82d0, before the owner table moved to the access
+       phase, the path from ``apb_paddr_i`` to ``read_q`` missed by 0.466 ns.
    * - L10
      - An ``RSA_KEYGEN`` kept its staged e word until the generation completed. Staging is freed
        in placement order, so while a generation ran, the partition's later jobs could stage only

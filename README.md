@@ -127,7 +127,7 @@ Every figure below names the make target that measured it.
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
-| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | at commit a8c82d0: 625,773 cells and 11 SRAM macros on a 4.75 mm die, all 626,332 nets routed, 0 router DRC, power grid connected, slow corner setup -0.516 ns (missed) and hold +0.360 ns, fast corner setup +2.541 ns and hold -0.214 ns (missed) | `make pnr` |
+| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | at commit 611f816: 628,074 cells and 11 SRAM macros on a 4.75 mm die, all 628,641 nets routed, 0 router DRC, power grid connected, slow corner setup -0.824 ns (missed) and hold +0.275 ns, fast corner setup +2.809 ns and hold -0.038 ns (missed); the best slow-corner setup so far is -0.516 ns, at commit a8c82d0 | `make pnr` |
 | Routed layout netlist equal to the RTL of the same design | proved | proved in two steps (routed against synthesized, synthesized against RTL with unknown RTL values as don't-care) on the layout of commit a8c82d0 | `make pnr-equiv` |
 | Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit a8c82d0 (27 checks) | `make pnr-gate` |
 | Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit a8c82d0 | `make pnr-reset-check` |
@@ -161,34 +161,52 @@ cycles (`make test-divstep`).
   macro outputs, which arrive 6.6 to 7.4 ns into the cycle at the slow corner, into the RSA
   sequencer's `digit_slot_q`. The estimate moves by 0.1 ns and more between changes (one run
   missed by 1.45 ns on the validator's status before the window result was registered).
-- `make pnr` at commit a8c82d0 (the design before the waiting writer's change) routes all
-  626,332 nets with no router DRC violation and a connected power grid, but misses slow-corner
-  setup by 0.516 ns, from the validator's `lookup_slot_q` through the key store's overlap
-  comparators to `grant_length_q`, and by 0.466 ns from `apb_paddr_i` to the register file's
-  `read_q` (review case L9). It misses fast-corner hold by 0.214 ns on `m_axi_wdata_o` and five
-  other outputs. This is the second layout to miss, and the best figures are these. Both setup
-  paths have since been cut in the RTL: the key store registers the validator's lookup before
-  the overlap test, so the answer comes one cycle later, and the register file reads the
-  key-owner table in the APB access phase from a slot registered in the setup phase. The layout
-  has not been run since.
+- `make pnr` at commit 611f816 routes all 628,641 nets with no router DRC violation and a
+  connected power grid, but misses slow-corner setup by 0.824 ns and fast-corner hold by
+  0.038 ns. This is the third layout to miss. The best figures so far are -0.516 ns of slow-corner
+  setup (commit a8c82d0) and -0.038 ns of fast-corner hold (commit 611f816).
+- Ten endpoints miss setup at the slow corner, all behind the key store's record tables. The
+  record test runs from the registered request, `request_q` and `claim_end_q`, through the 512
+  overlap comparators to `lookup_q` (-0.824 ns) and `grant_q` (-0.811 ns). The owner change's
+  search misses from `cover_target_q` to `cover_header_q` (-0.478 ns), and the zeroization offer
+  from the key store's `owner_record_q` to the queue manager's `offer_slot_q` (-0.286 ns). The
+  register stage before the record test took the validator out of the lookup path, but the
+  comparators and their 512-way OR still sit in one cycle. On the routed path six cells of the
+  smallest drive each take 1.1 to 1.4 ns, driving 0.06 to 0.14 pF at slews of 0.9 to 1.5 ns,
+  which the router's repair left in place. The synthesis estimate of the key store alone gave the
+  path from the registered request to `grant_length_q` 0.76 ns of slack. The record test needs a
+  second cycle.
+- Twenty-eight outputs miss hold at the fast corner by up to 0.038 ns (`m_axi_awaddr_o[6]`,
+  `apb_prdata_o[5]`, `m_axi_rready_o`, `m_axi_bready_o`, 14 bits of `m_axi_awaddr_o`, 5 of
+  `m_axi_araddr_o` and others). The fast corner's tree came out shorter than the constraints
+  assume (below), so the output hold budget is about 0.3 ns tighter than the bus needs.
 - The port constraints time every port against `clk_bus`, a copy of the clock with one source
   latency of 1.8 ns, and fold the routed tree's insertion delay at the corner where each check
   binds into the port delays: 2.30 to 2.34 ns for setup at the slow corner and 1.14 to 1.36 ns for
-  hold at the fast corner, as `make pnr` measured at commit a8c82d0. Against the constraints of
-  that layout this moves input setup by -0.54 ns, output setup by +0.50 ns, input hold by -0.66 ns
-  and output hold by +0.44 ns at both corners. The router's timing moved the port slacks of a
-  small test design by exactly these amounts, but the layout build has not been run on the new
-  constraints. On the netlist of commit a8c82d0 they would take the miss from `apb_paddr_i` to
-  about 1.0 ns and fast-corner hold on `m_axi_wdata_o` to about +0.23 ns.
+  hold at the fast corner, as `make pnr` measured at commit a8c82d0. At commit 611f816 the clock
+  latency report of `make pnr` gives 1.92 to 2.26 ns (rising edge, 1.94 to 2.33 ns falling) at the
+  slow corner and 0.90 to 1.02 ns (0.90 to 1.04 ns falling) at the fast corner. The earliest sink
+  at the rising edge is an SRAM macro's clock pin at both corners, and the latest a key store
+  register. Clock tree synthesis itself reported 2.30 to 2.37 ns. The fast corner's tree is 0.24 to
+  0.34 ns shorter than the figures in `syn/srg_top.sdc`, while the latest sink at the slow corner is
+  within 0.08 ns of them. The constraints have not been set from the new figures. The port slacks
+  of this layout are the following.
+
+  | Check | Slow corner | Fast corner |
+  | --- | --- | --- |
+  | Input setup | +0.33 ns (`apb_paddr_i[8]` to the register file's `owner_q`) | +3.25 ns |
+  | Output setup | +0.39 ns (`apb_prdata_o[1]`) | +2.81 ns |
+  | Input hold | +0.40 ns | +0.84 ns |
+  | Output hold | +1.08 ns (`s_axil_arready_o`) | -0.04 ns (`m_axi_awaddr_o[6]`, missed) |
+
 - At the corner where a port check does not bind it is about 1 ns off. Input hold at the slow
-  corner is 1.16 ns pessimistic, so the router adds hold delay on input paths that the bus does
-  not need. A constraint file per corner would avoid this, but synthesis and the layout flow each
-  read one file.
+  corner is pessimistic, so the router adds hold delay on input paths that the bus does not need.
+  A constraint file per corner would avoid this, but synthesis and the layout flow each read one
+  file.
 - Clock tree synthesis lengthens the tree toward the latency of `clk_bus` (`tools/README.rst`),
-  so the port delays hold only while the tree lands where it did at commit a8c82d0. The next
-  `make pnr` must give the tree's latency at both corners (the clock latency report in the report
-  step's log) and the port slacks, and the four latencies in `syn/srg_top.sdc` must be set from
-  them if they moved.
+  so the port delays hold only while the tree lands where it was measured. The four latencies in
+  `syn/srg_top.sdc` must be set from the figures above before the next layout, and that layout
+  must give the tree's latency at both corners again.
 - `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check` pass on the layout of commit
   a8c82d0, which is not the design of this release. The merged GDS (`make pnr-gds`) was written
   after a final step cut short before extraction. `make pnr-drc` (the PDK's KLayout deck, density
