@@ -128,7 +128,7 @@ Every figure below names the make target that measured it.
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it) and within the bound beside RSA-2048 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` |
 | Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | at commit 611f816: 628,074 cells and 11 SRAM macros on a 4.75 mm die, all 628,641 nets routed, 0 router DRC, power grid connected, slow corner setup -0.824 ns (missed) and hold +0.275 ns, fast corner setup +2.809 ns and hold -0.038 ns (missed); the best slow-corner setup so far is -0.516 ns, at commit a8c82d0 | `make pnr` |
-| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps (routed against synthesized, synthesized against RTL with unknown RTL values as don't-care) on the layout of commit a8c82d0 | `make pnr-equiv` |
+| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps (routed against synthesized, synthesized against RTL with unknown RTL values as don't-care) on the layout of commit 611f816 | `make pnr-equiv` |
 | Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit 611f816 (27 checks) | `make pnr-gate` |
 | Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit 611f816 | `make pnr-reset-check` |
 
@@ -207,9 +207,8 @@ cycles (`make test-divstep`).
   so the port delays hold only while the tree lands where it was measured. The four latencies in
   `syn/srg_top.sdc` must be set from the figures above before the next layout, and that layout
   must give the tree's latency at both corners again.
-- `make pnr-gate` and `make pnr-reset-check` pass on the synthesized and the routed netlist of
-  commit 611f816, whose layout misses timing (above). `make pnr-equiv` passes on the layout of
-  commit a8c82d0. `make pnr-gds` wrote the merged GDS of commit 611f816 after a full final step.
+- `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check` pass on the layout of commit
+  611f816, whose timing misses (above). `make pnr-gds` wrote the merged GDS of commit 611f816 after a full final step.
   `make pnr-drc` (the PDK's KLayout deck, density rules off because the layout has no metal fill)
   did not finish within 22 minutes on the layout of commit a8c82d0 and has no result. LVS has not
   been run, because the flow has no LVS step for this PDK and the SRAM macros have no netlists.
