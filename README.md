@@ -208,10 +208,17 @@ cycles (`make test-divstep`).
   `syn/srg_top.sdc` must be set from the figures above before the next layout, and that layout
   must give the tree's latency at both corners again.
 - `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check` pass on the layout of commit
-  611f816, whose timing misses (above). `make pnr-gds` wrote the merged GDS of commit 611f816 after a full final step.
-  `make pnr-drc` (the PDK's KLayout deck, density rules off because the layout has no metal fill)
-  did not finish within 22 minutes on the layout of commit a8c82d0 and has no result. LVS has not
-  been run, because the flow has no LVS step for this PDK and the SRAM macros have no netlists.
+  611f816, whose timing misses (above). `make pnr-gds` wrote the merged GDS of that layout after a
+  full final step. `make pnr-drc` (the PDK's KLayout deck, density rules off because the layout
+  has no metal fill) has no result. The deck runs each of its 37 rule tables and its extra rules
+  as a KLayout job of its own, which loads the whole GDS and reads every layer before any rule
+  runs. On this layout that alone took about 23 minutes per job, at about 4 GB for a table (6.5 GB
+  once derivations start) and 7 GB for the extra rules. With `DRC_CORES=4` the four jobs were
+  killed (exit 137) after 15 minutes, and with `DRC_CORES=2` the two jobs were killed after 30
+  minutes, both times still reading or deriving layers, and the second run was stopped at
+  33 minutes. No table finished, so a full run needs some hours and more memory than four jobs
+  had here. LVS has not been run, because the flow has no LVS step for this PDK and the SRAM
+  macros have no netlists.
 - CI misses its time aim of 75 minutes on two processors (and near 30 on eight). The `.ci/run` of
   commit 0ecba85 on eight processors passed in 2,498 s of wall time and 17,734 s of processor
   time, about 2.5 hours on two processors (`make test` 13,322 s, `make mutants` 2,118 s, `make
