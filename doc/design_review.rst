@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L15. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L17. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the
 test or run that covers it. "Not yet" means the covering test does not exist in this release.
@@ -391,6 +391,25 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        buffer only once its completion has arrived with ``OK``, and report a missing completion
        as lost.
      - ``test-top`` (``kr_overlap_rsa_writer_first``)
+   * - L16
+     - With the validator's request registered in the key store, the third layout of the one-core
+       build still misses slow-corner setup by 0.824 ns from ``request_q`` and ``claim_end_q``
+       through the 512 overlap comparators and their OR to ``lookup_q`` and ``grant_q``. The owner
+       change's search (``cover_target_q`` to ``cover_header_q``, -0.478 ns) and the zeroization
+       offer (``owner_record_q`` to the queue manager's ``offer_slot_q``, -0.286 ns) miss too.
+     - minor
+     - Not yet. The record test must be split over two cycles, with the comparators' results
+       registered before the OR and the grant.
+     - ``make pnr`` at commit 611f816 shows the miss
+   * - L17
+     - The full synthesis of the default build at commit 611f816 misses 96 MHz by 0.29 ns by the
+       estimate on the validator's window check, from ``part_q`` through the multiplexer of the
+       partition's windows and the range comparators to ``window_ok_q``. ``make synth-qmgr`` met
+       0.5 ns of margin on the same RTL.
+     - minor
+     - Not yet. The window bounds of the job's partition must be registered before the
+       comparators.
+     - ``make synth`` at commit 611f816 shows the miss
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``
