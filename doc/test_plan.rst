@@ -1577,19 +1577,59 @@ pinned to two processors (``taskset -c 0,1 bash .ci/run``) while other work ran 
      - 1,600 s
      - 1,354 s
    * - ``make test``
-     - not ended after 6,500 s
+     - stopped after 6,750 s
      -
    * - ``make coverage``
      - not started
      -
    * - whole run
-     - not ended after 6,500 s
+     - stopped in ``make test``
      -
 
 In that run the suite's simulations that the per-thread reading caught (52 of them, all but the
 first minutes of the suite) took 5,333 s of processor time, 1,948 s of it in the
 simulator's second thread. The ``.ci/run`` of these changes, pinned to two processors in the same
-way, has not yet given its figures.
+way (commit c651ea7), was still in ``make test`` after 6,100 s, with ``make lint`` at 773 s of
+wall and 767 s of processor time, ``make elab`` 12 s and 12 s, and ``make formal`` 1,448 s and
+1,450 s. Its ``make mutants`` stopped at once, because row M057 named a line of the validator that
+the key store's lookup change had rewritten, so that run holds no mutant time. Commit e0d7ace
+mends the row. Its ``.ci/run`` on a clean clone with an empty ``HOME``, pinned to processors 2 to 7
+while the two-processor run held 0 and 1, passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - e0d7ace wall
+     - e0d7ace processor
+   * - ``make test``
+     - 4,292 s
+     - 13,257 s
+   * - ``make formal``
+     - 1,975 s
+     - 1,557 s
+   * - ``make mutants`` (54 rows, 52 killed, 1 proved, 1 waived)
+     - 1,054 s
+     - 1,319 s
+   * - ``make lint``
+     - 1,254 s
+     - 838 s
+   * - ``make elab``
+     - 12 s
+     - 9 s
+   * - ``make coverage`` (97.6% of lines, 98.6% of branches, 52 of 52 cover points)
+     - 2 s
+     - 5 s
+   * - whole run, six processors
+     - 4,298 s
+     - 16,990 s
+
+Its step table gives 9,509 s of processor time to 74 simulator runs, 2,303 s to 17 Verilator
+builds (the top level's 1,171 s) and 1,256 s to 38 Verilator runs. The steps that ``TEST_FIRST``
+lists first did not all start first. In both runs the top level's Verilator build,
+``ecc_mixed``, ``ecc_import`` and ``perf-flood`` started only after most of the suite (49
+minutes into the six-processor run), while the later entries of the list started at once, and
+they set the end of the suite. The cause is not yet found.
 
 The four core mutant rows now run against ``test-top-small-modexp`` and M014 against the queue
 manager's minimum build (Mutants), which by the figures above spares about 400 s of

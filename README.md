@@ -116,7 +116,7 @@ Every figure below names the make target that measured it.
 | The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal to the cost table | `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function | `make test-core-ecc-full` |
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow` | `make test-divstep-long` |
-| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,549/2,612), 98.6% of branches (1,716/1,740), 47 of 47 cover bins, at commit 0ecba85 | `make coverage` |
+| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,551/2,615), 98.6% of branches (1,722/1,746), 52 of 52 cover points, at commit e0d7ace | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | misses by 0.29 ns from the validator's `part_q` through the window comparators to `window_ok_q` (synthesis estimate of the layout, run with 0.5 ns of setup margin, which it misses by 0.79 ns); the next latest path, from a core's operand RAM to the RSA sequencer's `digit_slot_q`, keeps 0.70 ns; 1,247,144 cells, 127,816 registers, 23.0 mm², at commit 611f816 | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
@@ -215,20 +215,27 @@ cycles (`make test-divstep`).
   has no metal fill) has no result. The deck runs each of its 37 rule tables and its extra rules
   as a KLayout job of its own, which loads the whole GDS and reads every layer before any rule
   runs. On this layout that alone took about 23 minutes per job, at about 4 GB for a table (6.5 GB
-  once derivations start) and 7 GB for the extra rules. With `DRC_CORES=4` the four jobs were
-  killed (exit 137) after 15 minutes, and with `DRC_CORES=2` the two jobs were killed after 30
-  minutes, both times still reading or deriving layers, and the second run was stopped at
-  33 minutes. No table finished, so a full run needs some hours and more memory than four jobs
-  had here. LVS has not been run, because the flow has no LVS step for this PDK and the SRAM
+  once derivations start) and 7 GB for the extra rules. Both runs were stopped before any table
+  finished, because their jobs took the memory that the CI run beside them needed: with
+  `DRC_CORES=4` after 15 minutes at about 18 GB, and with `DRC_CORES=2` after 30 minutes, both
+  times still reading or deriving layers. A full run needs some hours and a machine to itself. LVS has not been run, because the flow has no LVS step for this PDK and the SRAM
   macros have no netlists.
 - CI misses its time aim of 75 minutes on two processors (and near 30 on eight). The `.ci/run` of
-  commit b6e406c pinned to two processors was still in `make test` after 6,500 s of wall time (`make
-  lint` 597 s, `make mutants` 1,670 s and `make formal` 1,600 s beside it). Since then the
-  simulations are pinned to a processor each, the coverage builds of short-running benches are
-  compiled at `-O0`, the queue manager's without Verilator's gate optimisation, the longest steps
-  start first and five mutant rows run shorter tests. The `.ci/run` of these changes pinned to two
-  processors has not yet given its figures. The top level's ECC tests on the simulator, its
-  Verilator build and lint remain the largest steps (`doc/test_plan.rst`, CI).
+  commit b6e406c pinned to two processors was stopped in `make test` after 6,750 s of wall time
+  (`make lint` 597 s, `make mutants` 1,670 s and `make formal` 1,600 s beside it). Since then each
+  simulation is pinned to a processor of its own, the coverage builds of short-running benches are
+  compiled at `-O0`, the queue manager's without Verilator's gate optimisation, and five mutant
+  rows run shorter tests. The `.ci/run` of commit c651ea7 pinned to two processors was still in
+  `make test` after 6,100 s (`make lint` 773 s, `make formal` 1,448 s; `make mutants` stopped at
+  once on row M057, whose line the key store's lookup change had rewritten, so the figure holds no
+  mutant run). The `.ci/run` of commit e0d7ace, which holds the mended row, passed on six
+  processors (2 to 7, beside the two-processor run) in 4,298 s of wall time and 16,990 s of
+  processor time (`make test` 13,257 s, `make formal` 1,557 s, `make mutants` 1,319 s, `make
+  lint` 838 s). It was not run on eight free processors. The longest steps that `TEST_FIRST`
+  lists first (the top level's Verilator build, `ecc_mixed`, `ecc_import` and `perf-flood`) did
+  not start first in either run: on six processors they started 49 minutes in and set the end of
+  the suite. The cause is not yet found. The top level's ECC and key-record tests on the
+  simulator, its Verilator build and lint remain the largest steps (`doc/test_plan.rst`, CI).
 - Coverage is measured on the unit testbenches and on the coverage set of the two-core top-level
   build only. The top level's ECC, key-generation and performance tests, and the other builds,
   run on the simulator, which counts no coverage (`doc/test_plan.rst`, Coverage).
