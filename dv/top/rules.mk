@@ -260,3 +260,8 @@ TOP_TESTS_ZEROIZE_WAIT := zeroize_bound zeroize_held_record zeroize_held_generat
 TOP_CI_SMALL += $(TOP_TESTS_ZEROIZE_WAIT)
 test-top: test-top-half_bits-modexp_window_caps
 test-top-full: test-top-half_bits-modexp_window
+
+# The fairness mix of the two-core build with private 512-bit Miller-Rabin rounds. Its window of
+# 3 million cycles runs for minutes, so it stays in the long target.
+TOP_TESTS_FAIR := fair_rounds
+test-top-full: $(addprefix test-top-small-,$(TOP_TESTS_FAIR))

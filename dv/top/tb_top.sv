@@ -500,6 +500,10 @@ module tb_top;
       fork
         test_flood();
       join
+      "fair_rounds":
+      fork
+        test_fair_rounds();
+      join
       "keygen_smoke":
       fork
         test_keygen_smoke();

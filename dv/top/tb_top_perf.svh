@@ -56,6 +56,7 @@
   // Private RSA-512 signatures (halves of 20,363 and 26,303 cycles on the default build) and
   // public modular exponentiations of 512, 1,024 and 2,048 bits (4,270 to 26,406 cycles).
   int mix_step[NP];
+  bit mix_rounds;  // private 512-bit Miller-Rabin rounds in place of the 2,048-bit jobs
 
   task automatic queue_mix_job(int p, int slot);
     int tag;
@@ -67,8 +68,10 @@
       0: crt_sign(p, 512, slot, random_below(small_key.modulus, 512), tag, 0);
       1: modexp(p, 1024, random_below(medium_key.modulus, 1024), medium_key.e, 17,
                 medium_key.modulus, tag, 0);
-      2: modexp(p, 2048, random_below(large_key.modulus, 2048), large_key.e, 17,
-                large_key.modulus, tag, 0);
+      2:
+      if (mix_rounds) mr_round(p, prime_case(512, mix_step[p] / 6), 1'b0, tag, 0);
+      else modexp(p, 2048, random_below(large_key.modulus, 2048), large_key.e, 17,
+                  large_key.modulus, tag, 0);
       3: modexp(p, 512, random_below(small_key.modulus, 512), small_key.e, 17, small_key.modulus,
                 tag, 0);
       4: begin
@@ -86,6 +89,15 @@
     endcase
     mix_step[p]++;
   endtask
+
+  // The which-th prime Miller-Rabin case of a size, wrapping. Only primes are taken, because the
+  // composite of two half-size primes can fall one bit short and complete with OUT_OF_RANGE.
+  function automatic mr_fixture_t prime_case(int bits, int which);
+    mr_fixture_t found[$];
+    foreach (mr_cases[i])
+      if (mr_cases[i].bits == bits && mr_cases[i].prime) found.push_back(mr_cases[i]);
+    return found[which % found.size()];
+  endfunction
 
   // Keeps every listed partition backlogged until stop is set.
   bit refill_stop;
@@ -196,6 +208,56 @@
     $display("perf-fair: %0d light-load jobs, worst dispatch %0d cycles inside the bound",
              light_jobs, -light_worst);
     if (light_jobs < 10) fail($sformatf("only %0d light-load jobs", light_jobs));
+  endtask
+
+  // FAIRNESS WITH MILLER-RABIN ROUNDS
+  // The mix of perf-fair on the two-core build, with a private 512-bit Miller-Rabin round, the
+  // smallest round the RSA sizes allow, in place of each 2,048-bit job. Partitions 0 to 3 stay
+  // backlogged with weights 1, 2, 4 and 8 over the same window.
+  task automatic test_fair_rounds();
+    int tag;
+    int backlogged[$] = '{0, 1, 2, 3};
+    int weights[$] = '{1, 2, 4, 8};
+    longint window = 3_000_000;
+    longint start;
+    load_fixtures();
+    if (keys.size() == 0) return;
+    if (NP < 4) begin
+      fail("the run needs four partitions");
+      return;
+    end
+    void'($value$plusargs("window=%d", window));
+    watchdog_limit = 64'(window) + 64'd6_000_000;
+    for (int p = 0; p < 4; p++) begin
+      setup_partition(p, 8);
+      assign_slots(p, SLOTS_PER_PART * p, SLOTS_PER_PART);
+      import_key(p, keys[key_index(512, p % 2)], SLOTS_PER_PART * p, tag);
+    end
+    wait_done(1_000_000, "imports");
+    foreach (backlogged[i]) apb_write(REG_WEIGHT_BASE + 12'(4 * backlogged[i]), weights[i]);
+
+    mix_rounds = 1'b1;
+    refill_stop = 1'b0;
+    fork
+      keep_backlogged(backlogged, 24);
+      begin
+        repeat (300_000) @(posedge clk);
+        share_on = 1'b1;
+        start = longint'(cycle);
+        while (longint'(cycle) - start < window) @(posedge clk);
+        share_on = 1'b0;
+        refill_stop = 1'b1;
+      end
+    join
+    wait_done(3_000_000, "backlog after the window");
+    for (int p = 0; p < 4; p++)
+      $display("fair-rounds: partition %0d: %0d dispatches, %0d records", p, dispatches[p],
+               records_seen[p]);
+
+    $display("fair-rounds: %0d cycles measured from cycle %0d", window, start);
+    if (!shares_within(backlogged, weights, "fair-rounds"))
+      fail("a share is more than 5% from its weight's share");
+    else pass_check();
   endtask
 
   // FLOODING TENANT
