@@ -7,8 +7,9 @@ requirements added cases R2-1 to R2-6. The changes for key generation, ECC and i
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
 cases L1 to L19. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
-failing case, its severity, the fix now in the design, and the
-test or run that covers it. "Not yet" means the covering test does not exist in this release.
+failing case, its severity, the fix now in the design, and the make target and test or run that
+covers it. Every target named is part of ``make test`` or ``make formal`` in CI unless the row says
+it runs outside CI, in which case the long target is named.
 
 .. list-table::
    :header-rows: 1
@@ -54,7 +55,7 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - serious
      - Dispatch only on frame phase 0.
      - ``test-core`` (equal cycles over 50 keys, jobs dispatched on phase 0); ``formal-sched``
-       (dispatch only on phase 0, to depth 20)
+       (``dispatch_on_phase``, by k-induction)
    * - 6
      - Garner fails when s_q >= p (p = 11, q = 13, s_p = 0, s_q = 12 gives -1), and the alarm is
        raised.
@@ -102,8 +103,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - serious
      - The window cap follows the table region of the build.
      - ``test-top`` (``modexp_window_caps`` on the ``half_bits`` build: 1,088 bits with 1,088 and
-       1,044 exponent bits, width 6 cut to 4, and 1,024 bits at width 5); ``test-top-full``
-       (``modexp_window``, with 2,048-bit moduli and exponents as well)
+       1,044 exponent bits, width 6 cut to 4, and 1,024 bits at width 5); outside CI,
+       ``test-top-full`` (``modexp_window``, with 2,048-bit moduli and exponents as well)
    * - 14
      - A reset during key generation leaves the key generator waiting forever.
      - serious
@@ -120,8 +121,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - serious
      - A result at infinity is an invalid signature; output points are checked only for secret-key
        operations.
-     - ``test-core-ecc`` (``P256_verify_infinity``); ``test-top`` (``ecc_verify_p256``: status and
-       alarm correct, its charge is a listed known issue)
+     - ``test-core-ecc`` (case ``P256 verify infinity``: Q = G and e = n - r, ``SIG_INVALID``);
+       ``test-top`` (``ecc_verify_p256``: the same sum at infinity completes with ``SIG_INVALID``
+       and no alarm)
    * - 17
      - t arrives too late to issue t p_2 on the three-stage path.
      - minor
@@ -141,8 +143,12 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - A 512-bit Miller-Rabin round exceeds the fairness error budget.
      - minor
      - The fairness mix uses 256-bit rounds.
-     - ``test-sched`` (shares for weights 1:2:4:8 with stub job costs); the top-level mix is not
-       yet run
+     - ``test-sched`` (``fairness``: shares for weights 1:2:4:8 with stub job costs and no
+       Miller-Rabin round). Outside CI, ``test-top-full`` (``fair_rounds``: the mix of
+       ``perf-fair`` on the two-core build with a private 512-bit round in place of each
+       2,048-bit job, shares within 5% over 3 million cycles) and ``perf-fair`` (the mix of the
+       default build, which holds no Miller-Rabin round). An RSA size must be at least 512 bits,
+       so a 256-bit round cannot be submitted, and the fix changes only the mix.
    * - 21
      - The listed RSA-4096 record took 69 slots, so only seven keys fit.
      - minor
@@ -161,8 +167,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - Each partition gets its own key-generation context, switched between sub-jobs in the
        scheduler's order, and ECC key generation runs as an ordinary core job.
      - ``test-keygen`` (two partitions generating at once); ``test-top`` (``kg_light_load``,
-       RSA-512 beside P-256); ``test-top-keygen-long`` (``kg_light_load_long``, RSA-2048, and
-       ``kg_light_load_rsa4096_long``, RSA-4096)
+       RSA-512 beside P-256); outside CI, ``test-top-keygen-long`` (``kg_light_load_long``,
+       RSA-2048, and ``kg_light_load_rsa4096_long``, RSA-4096)
    * - R2-2
      - A slot handed to a new owner still holds the old tenant's valid key, and the new owner can
        sign with it.
@@ -241,7 +247,7 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - No scalar blinding for X25519. The ladder starts from (lambda u : lambda) with lambda from
        entropy.
      - ``test-core-ecc`` (RFC 7748 vectors and twist points with fresh entropy); ``test-top``
-       (``ecc_x25519``); ``test-top-ecc-full`` (``ecc_x25519_many``)
+       (``ecc_x25519``); outside CI, ``test-top-ecc-full`` (``ecc_x25519_many``)
    * - K5
      - The cost of a Miller-Rabin round depends on s, so the charge of a generation leaks the low
        bits of its primes.
@@ -276,7 +282,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - minor
      - None needed in the block, because the register file holds the reset until the partition
        is idle.
-     - ``formal-qmgr`` (trace of the one-cycle case)
+     - ``test-regs`` (``test_partition_reset``: ``part_reset_o`` held until the partition
+       reports idle); ``formal-qmgr`` (the harness of the queue manager assumes that hold, two
+       cycles at least and then until idle). No run traces the one-cycle case.
    * - L5
      - On the fixed seed, p came out just above the bottom of its range, and q was drawn again until
        it lay below p. About one q candidate in 1,300 qualified, so an RSA-512 generation drew for
@@ -301,9 +309,9 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - serious
      - Each slot keeps the ring position it was placed after and its age among the held slots, and
        the used room is the distance from the oldest held slot to the tail.
-     - ``test-qmgr`` (a held key generation with P-256 verifies behind it); ``test-top-keygen-long``
-       (``kg_light_load_one_key_long``); ``test-top-sweep`` (``ecc_verify_p256`` with eight
-       partitions)
+     - ``test-qmgr`` (a held key generation with P-256 verifies behind it); outside CI,
+       ``test-top-keygen-long`` (``kg_light_load_one_key_long``) and ``test-top-sweep``
+       (``ecc_verify_p256`` with eight partitions)
    * - L8
      - An ECC import wrote d and the public point at their exact lengths, so words of an earlier
        key stayed in the record's slots.
@@ -319,7 +327,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        slot in the setup phase, and the read and the owner write's check read the owner table in
        the access phase, so no path runs from ``PADDR`` through the table into a register.
        PREADY stays high in the first access cycle.
-     - ``test-regs``; ``test-top-small-reset_access``; ``make pnr`` at commit 611f816 meets setup
+     - ``test-regs``; ``test-top`` (``reset_access``, run under Verilator). Outside CI,
+       ``make pnr`` at commit 611f816 meets setup
        on every APB input at the slow corner, the worst path (``apb_paddr_i`` to the owner table
        ``owner_q``) keeping 0.33 ns. At commit a8c82d0, before the owner table moved to the access
        phase, the path from ``apb_paddr_i`` to ``read_q`` missed by 0.466 ns.
@@ -410,7 +419,8 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        looked up in a registered free state of every slot, which is safe for the same reason,
        because a ``KEY_ZEROIZE`` has claimed the record. The job's path thus keeps only a
        one-bit multiplexer, and the queue manager's offer is unchanged.
-     - ``make pnr`` at commit 611f816 shows the miss. ``test-keystore``, ``formal-keystore``
+     - Outside CI, ``make pnr`` at commit 611f816 shows the miss. ``test-keystore``,
+       ``formal-keystore``
        (``overlap_kept``, ``owner_taken_free``, ``job_taken_free``) and the key-record,
        owner-change and zeroization tests of ``test-top`` cover the change. ``make
        synth-keystore SYNTH_MARGIN=0.5`` at commit d719c4e meets the margin with 0.07 ns to
@@ -428,11 +438,11 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
        register ahead of the comparators. Validation takes no more cycles. A window write reaches
        the check up to two cycles later, and every burst is checked again against the windows in
        force (``doc/interface.rst``, "Requests that meet").
-     - ``make synth`` at commit 599c8dc meets 96 MHz with the 0.5 ns of margin and 0.03 ns beyond
+     - Outside CI, ``make synth`` at commit 599c8dc meets 96 MHz with the 0.5 ns of margin and 0.03 ns beyond
        it, and no path of the validator is among its 16 latest paths. ``make synth-qmgr
        SYNTH_MARGIN=0.5`` at the same RTL meets the margin with 0.08 ns beyond it, with the window
-       check's latest paths 0.13 ns beyond it. ``make test-qmgr`` and ``make
-       test-top-small-malformed`` run ``a_window_ranges_current``, which checks that the registered
+       check's latest paths 0.13 ns beyond it. ``test-qmgr`` and ``test-top`` (``malformed``,
+       run under Verilator) run ``a_window_ranges_current``, which checks that the registered
        lengths and ends are the descriptor's own in the last cycle of ``V_READ``.
    * - L18
      - With the owner change's free state registered, a ``KEY_ZEROIZE`` offered in the cycle after
