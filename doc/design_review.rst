@@ -438,12 +438,12 @@ it runs outside CI, in which case the long target is named.
        register ahead of the comparators. Validation takes no more cycles. A window write reaches
        the check up to two cycles later, and every burst is checked again against the windows in
        force (``doc/interface.rst``, "Requests that meet").
-     - Outside CI, ``make synth`` at commit 599c8dc meets 96 MHz with the 0.5 ns of margin and 0.03 ns beyond
-       it, and no path of the validator is among its 16 latest paths. ``make synth-qmgr
-       SYNTH_MARGIN=0.5`` at the same RTL meets the margin with 0.08 ns beyond it, with the window
-       check's latest paths 0.13 ns beyond it. ``test-qmgr`` and ``test-top`` (``malformed``,
-       run under Verilator) run ``a_window_ranges_current``, which checks that the registered
-       lengths and ends are the descriptor's own in the last cycle of ``V_READ``.
+     - Outside CI, ``make synth`` at commit 599c8dc meets 96 MHz with the 0.5 ns of margin and
+       0.03 ns beyond it, and no path of the validator is among its 16 latest paths. ``make
+       synth-qmgr SYNTH_MARGIN=0.5`` at the same RTL meets the margin with 0.08 ns beyond it, with
+       the window check's latest paths 0.13 ns beyond it. ``test-qmgr`` and ``test-top``
+       (``malformed``, run under Verilator) run ``a_window_ranges_current``, which checks that the
+       registered lengths and ends are the descriptor's own in the last cycle of ``V_READ``.
    * - L18
      - With the owner change's free state registered, a ``KEY_ZEROIZE`` offered in the cycle after
        the owner change's mark is taken ahead of it. Records 440 (one slot) and 444 (two slots) of
