@@ -144,11 +144,12 @@ it runs outside CI, in which case the long target is named.
      - minor
      - The fairness mix uses 256-bit rounds.
      - ``test-sched`` (``fairness``: shares for weights 1:2:4:8 with stub job costs and no
-       Miller-Rabin round). Outside CI, ``test-top-full`` (``fair_rounds``: the mix of
-       ``perf-fair`` on the two-core build with a private 512-bit round in place of each
-       2,048-bit job, shares within 5% over 3 million cycles) and ``perf-fair`` (the mix of the
-       default build, which holds no Miller-Rabin round). An RSA size must be at least 512 bits,
-       so a 256-bit round cannot be submitted, and the fix changes only the mix.
+       Miller-Rabin round); ``test`` (``fair_rounds``, a known failure: the mix of ``perf-fair``
+       on the two-core build with a private 512-bit round in place of each 2,048-bit job, shares
+       within 5% over 3 million cycles). ``make test-top-small-fair_rounds`` at commit cab5241
+       gives partition 0 a share 5.89% below its weight's. Outside CI, ``perf-fair`` runs the mix
+       of the default build, which holds no Miller-Rabin round. An RSA size must be at least 512
+       bits, so a 256-bit round cannot be submitted, and the fix changes only the mix.
    * - 21
      - The listed RSA-4096 record took 69 slots, so only seven keys fit.
      - minor
