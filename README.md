@@ -150,166 +150,95 @@ cycles (`make test-divstep`).
 
 ## Known issues
 
-- `make synth` synthesizes the default build with 0.5 ns of setup margin, because synthesis
-  otherwise spends all spare time on area and a met clock then shows no margin. At commit b5ff026
-  it meets that margin with 0.07 ns to spare by the estimate. The estimate moves by 0.1 ns and
-  more between changes, and by up to 0.8 ns between a unit synthesized alone and the whole design
-  (the validator's window check, before its bounds were registered, met the margin alone and
-  missed it by 0.79 ns in the whole design), so the margin is thin.
-- `make pnr` at commit b5ff026 routes all 621,190 nets with no router DRC violation and a
-  connected power grid, but misses slow-corner setup by 0.019 ns and fast-corner hold by
-  0.101 ns. This is the fourth layout to miss, and the layout target is listed here as missed.
-  The best figures so far are -0.019 ns of slow-corner setup (commit b5ff026) and -0.038 ns of
-  fast-corner hold (commit 611f816). The layout took 43 minutes at `PNR_CORES=4` on a loaded
-  machine, at 5.7 GB. The commits after b5ff026 change the key store (an owner change's free
-  state at its mark, and a writer's range against an owner change) and have not been laid out.
-- Two endpoints miss setup at the slow corner: the register file's `read_q[0]` (-0.02 ns) and the
-  overlap bit of the key store's lookup answer, `lookup_q[11]` (-0.01 ns), which the record
-  test's claim cycle sets from its registered groups. The key store's record test, owner change
-  search and zeroization offer, which missed by up to 0.824 ns at commit 611f816, now each have
-  one more register stage. The grant of the record test keeps +0.21 ns.
-- Outputs of `m_axi_araddr_o` miss hold at the fast corner by up to 0.10 ns. The constraints took
-  the clock tree of commit 611f816 (0.90 to 1.02 ns at the fast corner), and the tree of this
-  layout came out shorter again: 1.71 to 2.03 ns at the slow corner (1.71 to 2.01 ns falling) and
-  0.81 to 0.92 ns at the fast corner, the latest sink a key store register at both. The router's
-  hold repair did not add the delay these outputs need. Against the tree of this layout the
-  outputs would keep about 0.00 ns.
-- The fourth layout was constrained against `clk_bus`, a copy of the clock with a source latency
-  of 1.8 ns, with the routed tree's insertion delay of commit 611f816 folded into the port delays
-  (1.92 to 2.26 ns at the slow corner, 0.90 to 1.02 ns at the fast corner). Its port slacks are
-  +0.73 ns of output setup (`apb_prdata_o[8]`) and +1.12 ns of output hold (`apb_pslverr_o`) at
-  the slow corner, and +2.63 ns of output setup and -0.10 ns of output hold at the fast corner.
-  The tree moves by 0.1 to 0.2 ns from one layout to the next, so port delays taken from an
-  earlier tree do not hold, and each check was about 1 ns off at the corner where it does not
-  bind.
-- Since then the port delays are given against `clk_i` at two clock pins of the engine's own tree
-  (`-reference_pin` in `syn/srg_top.sdc`), with only the bus's budgets: 3.0 ns each way and
-  0.2 ns of hold. Each check takes the pin at the end of the tree that is worse for it, as the
-  tree lands at each corner, and no clock carries a source latency that would pull the tree
-  longer. On a small test layout the ports' required times moved by exactly the tree's shift at
-  both corners, and the router's hold repair fixed a planted output hold miss. The layout build's
-  synthesis reads the file and meets the clock by its estimate, but no layout of this design has
-  been made with it. The two pins are named in the file. Where another sink becomes earlier or
-  later than them, a check is off by the difference (at commit 611f816 the earliest sink at the
-  fast corner was a core's macro, not the key store's), and each layout's clock latency report
-  must be compared with them.
+- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.07 ns beyond it at commit b5ff026.
+  The estimate moves by 0.1 ns between changes and by up to 0.8 ns between a unit alone and the
+  whole design, so the margin is thin.
+- `make pnr` at commit b5ff026 routes all 621,190 nets with no router DRC violation, but misses
+  slow-corner setup by 0.019 ns and fast-corner hold by 0.101 ns, so the layout target is missed.
+  The commits after b5ff026 change the key store and have not been laid out.
+- At the slow corner the register file's `read_q[0]` (-0.02 ns) and the key store's
+  `lookup_q[11]` (-0.01 ns) miss setup in that layout.
+- Outputs of `m_axi_araddr_o` miss fast-corner hold by up to 0.10 ns in that layout, because its
+  port delays were taken from the clock tree of commit 611f816 and the router's hold repair did
+  not add the delay.
+- The port delays are now given against two clock pins of the engine's own tree
+  (`syn/srg_top.sdc`), but no layout has been made with them. Each layout's clock latency report
+  must be compared with those pins, because a check is off by the difference where another sink
+  is earlier or later.
 - `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check` pass on the layout of commit
-  b5ff026, whose timing misses (above). `make pnr-gds` has not been run on it. `make pnr-drc` (the PDK's KLayout deck in its deep mode, density rules off because the
-  layout has no metal fill) has no result on any layout of this design. On the layout of commit
-  611f816 each of the deck's 37 rule tables and its extra rules ran as a KLayout job of its own,
-  which loaded the whole GDS and read every layer before any rule ran, about 23 minutes per job at
-  4 to 7 GB. Those runs were stopped before any table finished. Since commit 256b4b4 the tables
-  run in one process and the extra rules in a second one beside it. On the flow's small `gcd`
-  design for IHP SG13G2 and on layouts of 4 and 9 copies of it, this found the same violations
-  as the per-table run and cut the wall time on two processors from 313 to 102 s and from 535 to
-  342 s. The rules grow with the layout and the extra rules run in one process, so scaled to the
-  layout build the extra rules alone need about 8 to 18 hours, and a full run has not been made.
-  LVS has not been run, because the flow has no LVS step for this PDK and the SRAM macros have
-  no netlists.
-- CI misses its time aim of 75 minutes on two processors (and near 30 on eight). The `.ci/run` of
-  commit b6e406c pinned to two processors was stopped in `make test` after 6,750 s of wall time
-  (`make lint` 597 s, `make mutants` 1,670 s and `make formal` 1,600 s beside it). Since then each
-  simulation is pinned to a processor of its own, the coverage builds of short-running benches are
-  compiled at `-O0`, the queue manager's without Verilator's gate optimisation, and five mutant
-  rows run shorter tests. The `.ci/run` of commit c651ea7 pinned to two processors was still in
-  `make test` after 6,100 s (`make lint` 773 s, `make formal` 1,448 s; `make mutants` stopped at
-  once on row M057, whose line the key store's lookup change had rewritten, so the figure holds no
-  mutant run). The `.ci/run` of commit e0d7ace, which holds the mended row, passed on six
-  processors (2 to 7, beside the two-processor run) in 4,298 s of wall time and 16,990 s of
-  processor time (`make test` 13,257 s, `make formal` 1,557 s, `make mutants` 1,319 s, `make
-  lint` 838 s). It was not run on eight free processors. The longest steps that `TEST_FIRST`
-  lists first (the top level's Verilator build, `ecc_mixed`, `ecc_import` and `perf-flood`) did
-  not start first in either run: on six processors they started 49 minutes in and set the end of
-  the suite. Make had passed over them because their inputs were still being made when it
-  reached them, and came back to them only after starting nearly every other step, and a bare
-  `.SECONDARY` put off the Verilator builds too. The inputs are now made before a `.WAIT`, and a
-  run of make with a stand-in shell that only sleeps showed the listed steps starting first
-  (`doc/test_plan.rst`, CI, Start order). The top level's Verilator build now has eight compile
-  units, so its largest file, one test's fork that compiles for about 8 minutes, compiles alone.
-  Scheduling cannot reach the aims by itself: 16,990 s of processor time need at least 35 minutes
-  on eight processors and 142 on two. The `.ci/run` of commit f75c58c, with the new order, passed
-  in 5,154 s of wall time and 23,132 s of processor time on eight processors that a layout, a
-  full synthesis, an equivalence proof and other proofs shared at the same time, so its figures
-  do not measure the order. The `.ci/run` of commit b166dff passed in 3,258 s of wall time and
-  20,182 s of processor time (`make test` 3,246 s wall and 16,485 s processor), beside gate-level
-  simulations and other runs for part of its time. The top level's ECC and key-record tests on the
-  simulator, its Verilator build and lint remain the largest steps (`doc/test_plan.rst`, CI).
-- Coverage is measured on the unit testbenches and on the coverage set of the two-core top-level
-  build only. The top level's ECC, key-generation and performance tests, and the other builds,
-  run on the simulator, which counts no coverage (`doc/test_plan.rst`, Coverage).
+  b5ff026, whose timing misses. `make pnr-gds` has not been run on it, and `make pnr-drc` has no
+  result on any layout of this design, because the deck's extra rules alone would need about 8 to
+  18 hours. LVS has not been run, because the flow has no LVS step for this PDK and the SRAM
+  macros have no netlists.
+- CI misses its aim of 75 minutes on two processors and near 30 on eight. The `.ci/run` of commit
+  b166dff passed in 3,258 s of wall time and 20,182 s of processor time beside other runs. The
+  16,990 s of processor time of the `.ci/run` of commit e0d7ace need at least 142 minutes on two
+  processors (Test plan, section CI).
+- Coverage is measured on the unit testbenches and the two-core top-level coverage set only. The
+  top level's ECC, key-generation and performance tests and the other builds run on the
+  simulator, which counts no coverage (Test plan, section Coverage).
 - Verilator does not count an `if` or `case` arm that ends in `return`, so functions are written
   with one `return` at the end.
-- The queue manager's window and write-order properties are proved by induction with four
-  windows per partition, but with one partition active at a quota of one (`make
-  formal-qmgr-window`). The completion bound is stated stage by stage (`make
-  formal-qmgr-completion`, outside `make formal`) at two partitions, a quota of two, no partition
-  reset and a read memory that answers in address order, and it is not proved: the read side's
-  induction (`make formal-qmgr-read`) does not close, so that target fails. Its harness now links each read burst to the one granted before it, and the step was still open after 22 minutes. The read memory's in-order answers within two cycles are a rule of the proof's environment, not of the AXI4 port in `doc/interface.rst`. The writer's bound,
-  the wait of a job for its partition's other job and the total are sums of proved stage bounds,
-  and the job table's rules that the stage proofs rely on (one state a cycle, pending until
-  staged, occupied count, four jobs at most) are read from the RTL, not proved. The scheduler's
-  proofs run at two cores and three partitions with a model of the key generator, and they rely
-  on a key-generation request having no entropy words (`doc/test_plan.rst`). The key store's
-  zeroization proof is bounded to depth 40 with the frame phase left free.
-- Of the queue manager's stage bounds, those that rest on the stage environment's read memory,
-  key store or response rule, or on two partitions at a quota of two, have no concurrent twin in
-  simulation, because the unit testbench's memory reorders read IDs and stalls at random and it
-  runs more partitions (`doc/test_plan.rst`, Completion bound of the queue manager).
-- The transaction-level model predicts the keys of a generation only from chosen key-generation
-  entropy (`kg_stream_*`, `kg_long_*`). Generations from random entropy are checked through their
-  use, with signatures verified by libcrypto against the returned public part, because which
-  words reach the key-generation FIFO depends on the timing of the cores' buffers.
-- The key generator stores no d (the record's d field is zero, as after an import), so the check
-  d > 2^(n/2) of FIPS 186-5 (Appendix A.1.1) is not made. It accepts e at or below 2^16 (needed
-  for e = 3), which gives a key outside FIPS 186-5, as the specification states.
-- The exchange of p and q makes the same record accesses either way, but its cycle count depends
-  on the phase of the five-cycle frame at which it starts.
-- The key generator's executor runs one step of one context at a time. The divsteps of a batch do
-  not overlap the pass that applies them, and the divstep engine's working RAM (14,528 bits) is
-  in flops. `DIV_EXACT` requires c < e.
+- The queue manager's window and write-order properties are proved with one partition active at a
+  quota of one (`make formal-qmgr-window`).
+- The queue manager's completion bound (48,771 cycles plus twice the job's run time) is not
+  proved, because the read side's induction (`make formal-qmgr-read`) does not close, so `make
+  formal-qmgr-completion` fails. The bound holds only at two partitions, a quota of two, no
+  partition reset and a read memory that answers in address order within two cycles, which is a
+  rule of the proof's environment and not of the AXI4 port. The writer's bound, the wait for the
+  partition's other job and the total are sums of stage bounds, and the job table rules they rest
+  on are read from the RTL (Test plan, section Completion bound of the queue manager).
+- The stage bounds that rest on the stage environment's memory, key store or response rules have
+  no concurrent twin in simulation, because the unit testbench's memory reorders read IDs and it
+  runs more partitions.
+- The scheduler's proofs run at two cores and three partitions with a model of the key generator,
+  and rely on a key-generation request having no entropy words. The key store's zeroization proof
+  is bounded to depth 40 with the frame phase left free.
+- The model predicts the keys of a generation only from chosen entropy (`kg_stream_*`,
+  `kg_long_*`). Generations from random entropy are checked through their use, because which words
+  reach the key-generation FIFO depends on the cores' buffers.
+- The key generator stores no d, so the check d > 2^(n/2) of FIPS 186-5 (Appendix A.1.1) is not
+  made. It accepts e at or below 2^16 (needed for e = 3), outside FIPS 186-5, as the specification
+  states.
+- The exchange of p and q makes the same record accesses either way, but its cycle count depends on
+  the phase of the five-cycle frame at which it starts.
+- The key generator's executor runs one step of one context at a time, the divsteps of a batch do
+  not overlap the pass that applies them, and the divstep engine's working RAM (14,528 bits) is in
+  flops. `DIV_EXACT` requires c < e.
 - The witness of a key-generation Miller-Rabin round comes from at most 16 entropy words and does
-  not cover all of [2, w - 2] (`doc/core.rst`).
-- A Miller-Rabin round, public or private, gives result code 0 for a candidate whose w - 1 is
-  divisible by 2^65, as the specification states (Miller-Rabin limit). Public rounds were not
-  given a schedule for any s.
-- A 512-bit Miller-Rabin round costs 60,968 core-cycles (`make test-core`), above the 45,000 the
-  plan assumed for the fairness mix.
-- Staging is freed in placement order, so a long job holds the head of its partition's staging
-  region. Behind an RSA-4096 signature the partition's later jobs are placed only until the region
-  wraps round to the signature's 64 words. The next job then waits for room, and holds the
-  partition's fetch, until the signature ends.
+  not cover all of [2, w - 2] (Exponentiation core).
+- A Miller-Rabin round gives result code 0 for a candidate whose w - 1 is divisible by 2^65, as the
+  specification states (Miller-Rabin limit).
+- A 512-bit Miller-Rabin round costs 60,968 core-cycles (`make test-core`), so the fairness mix has
+  no Miller-Rabin round.
+- Staging is freed in placement order, so behind an RSA-4096 signature a partition's later jobs
+  wait for room, and hold its fetch, once the region wraps round to the signature's 64 words.
 - A job's key is not checked again at dispatch or at the core's first read, because a counted job
   always finds its record unwritten, which `srg_top` asserts in simulation.
-- A `KEY_ZEROIZE` validated before its partition's reset still runs after the reset, with no
-  completion, and its job entry is not given to a new descriptor until then, so the partition has
-  one job fewer than its quota for that time (`doc/interface.rst`, Partition reset).
-- The queue manager offers one waiting `KEY_ZEROIZE` to the key store per cycle and moves on when
-  it is not taken, so a zeroization whose record is free may wait one cycle for each other waiting
-  zeroization before the engine takes it.
-- The `FAULT` status and the point alarm are provoked only by forcing the ECC sequencer's compare
-  flag at the last point check in simulation (`make test-core-ecc`, and `ecc_fault` and
-  `halt_on_alarm` in `make test-top`). No fault in the coordinate data is simulated, and the
-  transaction-level model costs the `FAULT` end of ECDH and signatures only. A verify-after-sign
-  failure is provoked at the top level only by flipping one bit of the first word that a
-  signature's first half writes to its hand-over entry (`verify_fault` and `verify_fault_halt` in
-  `make test`), so `HALT_ON_ALARM` is tested with the `POINT` and `VERIFY` causes. No fault in the
-  cores' arithmetic is simulated, and no test times an alarm clear to the cycle in which a new
-  cause arrives.
+- A `KEY_ZEROIZE` validated before its partition's reset still runs after it, with no completion,
+  and holds its job entry until then, so the partition has one job fewer than its quota for that
+  time (the specification, section Partition reset).
+- The queue manager offers one waiting `KEY_ZEROIZE` a cycle, so a zeroization of a free record may
+  wait one cycle for each other waiting zeroization.
+- `FAULT`, the point alarm and a verify-after-sign failure are provoked only by forcing the ECC
+  sequencer's compare flag or flipping one hand-over word (`ecc_fault`, `halt_on_alarm`,
+  `verify_fault`, `verify_fault_halt`). No fault in the coordinate data or the cores' arithmetic is
+  simulated, the model costs the `FAULT` end of ECDH and signatures only, and no test times an
+  alarm clear to the cycle of a new cause.
 - A job whose partition is reset while it runs raises no point alarm, even for a genuine point
-  fault. Its result is dropped.
+  fault, and its result is dropped.
 - The ECC sequencer selects registers by the secret scalar bit, so RAM addresses follow the bits
   while the cycle count does not. Products and ALU operations never overlap, so a P-256 signature
   takes about 9.3 ms at 96 MHz.
 - The import's consistency test runs without exponent blinding (its input is random and never
   released), and the cost of a failing import shows which check failed.
-- Public jobs are charged an upper bound of up to 1.6 times their use (refunded at completion).
+- Public jobs are charged an upper bound of up to 1.6 times their use, refunded at completion.
 - The scrub zeroes every core RAM word, 1,025 cycles at the default build, whatever the job size.
 - The performance runs use the simulator, because Verilator's build of the default configuration
   takes longer than the runs. `make test-top-verilator` builds the two-core configuration only.
-- Mutant M020 (a scheduler drop flag) survives its unit test and is waived in
-  `mutants/waivers.tsv` on an argument from the reset protocol that no tool has checked. M036 (the
-  clear value of a sign register in the divstep pass) survives its test too and is proved equal
-  to the design by `make mutant-proof-M036`, under the pass's own input rules.
+- Mutant M020 (a scheduler drop flag) survives its test and is waived on an argument from the reset
+  protocol that no tool has checked. M036 survives too and is proved equal to the design by `make
+  mutant-proof-M036` under the pass's own input rules.
 
 ## Repository
 
