@@ -57,20 +57,19 @@ KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
 
 # Of the performance runs on the default build, the flooding run fits the time of CI and runs
 # with the tests. The signature rate and fairness runs take over twice as long and stay separate
-# targets (doc/test_plan.rst, section CI).
+# targets (Test plan, section CI).
 TESTS += perf-flood
 
 # The longest steps of the suite are started first, so that on few processors it ends on short
-# steps. The list follows their single-processor times (doc/test_plan.rst, CI).
+# steps. The list follows their single-processor times (Test plan, section CI).
 TEST_FIRST = $(COV_BUILD)/top.built test-top-small-ecc_mixed test-top-small-ecc_import perf-flood \
   test-top-small-ecc_sign_p256 test-top-small-ecc_verify_p256 test-top-small-ecc_part_reset \
   test-core $(COV_BUILD)/qmgr.built test-top-small-ecc_x25519 test-core-ecc \
   test-top-one-ecc_nonce_p256 test-top-default-crt
 
-# The libraries and cases that the listed steps read are made before any step starts. Make walks
-# the whole tree of the suite before it comes back to a step whose inputs were still being made,
-# and it waits for a free processor at each step that it starts on the way, so without the .WAIT
-# the listed steps started after most others (49 minutes in on six processors).
+# The libraries and cases that the first steps read are made before the .WAIT. Make comes back to
+# a step whose inputs are still being made only after it has walked the whole tree of the suite,
+# so without the .WAIT the steps of TEST_FIRST would start behind most others.
 TEST_INPUTS = $(TOP_TLM_LIB).so $(TOP_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_PERF_FIXTURES) \
   $(MODEL_LIB) $(MODEL_SHARED) $(CORE_TB_BUILD)/cases_ci.txt $(COV_CORE_CASES) \
   $(CORE_ECC_BUILD)/cases_ci.txt $(COV_CORE_ECC_CASES)
@@ -131,9 +130,9 @@ endef
 .PHONY: FORCE
 FORCE:
 
-# Files made on the way to a target are kept, and every one is made where make first reaches it.
-# Under .SECONDARY make put off a missing file until the target that needs it came up, which
-# started the long builds late, and it ignored .WAIT.
+# Files made on the way to a target are kept, and each is made where make first reaches it.
+# .SECONDARY is not used, because under it make puts off a missing file until a target needs it
+# and does not keep to .WAIT.
 .NOTINTERMEDIATE:
 
 $(BUILD)/lists/%.f: FORCE
@@ -286,10 +285,9 @@ pnr-equiv: $(BUILD)/lists/srg_top.elab.f
 # The routed layout is finished by the flow, which writes the final DEF and merges the macros'
 # GDS into the design's with KLayout. The PDK's KLayout DRC deck then runs on the merged GDS in its
 # deep (hierarchical) mode, without the density rules, because the layout has no metal fill.
-# Every process of the deck reads the whole GDS and all of its layers before its first rule, which
-# took about 23 minutes on the layout of commit 611f816. The deck's 37 rule tables therefore run
-# in one process, and its extra rules in a second process beside it, each on DRC_THREADS threads,
-# rather than one process per table. DRC_FLAGS can add options of the tables' run, such as a
+# Every process of the deck reads the whole GDS and all of its layers before its first rule, so
+# the deck's 37 rule tables run in one process and its extra rules in a second process beside it,
+# each on DRC_THREADS threads, rather than one process per table. DRC_FLAGS can add options of the tables' run, such as a
 # choice of tables. The target fails on any violation, when either process fails and when a
 # result database is missing.
 PNR_GDS      = $(PNR_RESULTS)/6_final.gds
