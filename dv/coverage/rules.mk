@@ -45,8 +45,8 @@ COV_mmul2     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=2 $(MMUL_DEFINES) $(a
 COV_mmul8     = dv/mmul/tb.f tb_srg_mmul +define+TB_NUM_PE=8 $(MMUL_DEFINES) $(abspath $(MODEL_LIB))
 COV_bnalu    := dv/bnalu/bnalu.f tb_bnalu
 COV_core      = dv/core/core_tb.f tb_srg_core $(COV_ECC_COVER) $(abspath $(MODEL_LIB))
-# Verilator's gate optimisation took most of the queue manager's conversion and did not speed its
-# run, so it is off there.
+# Verilator's gate optimisation is off for the queue manager, because it takes most of the
+# bench's conversion time and does not speed up its run.
 COV_qmgr     := dv/qmgr/qmgr_tb.f tb_qmgr $(COV_QMGR_COVER) -fno-gate
 COV_regs     := dv/regs/regs.f tb_regs $(abspath dv/regs/regs_header.c)
 COV_keystore := dv/keystore/keystore.f tb_keystore $(COV_KEYSTORE_COVER)
@@ -64,7 +64,7 @@ COV_top       = dv/top/tb_top.f tb_top +define+TB_NO_LONG_TESTS $(COV_SCHED_COVE
 
 # The top level is measured on the two-core build of the testbench, with the tests of the CI set
 # that reach lines or cover points that no unit testbench reaches, and every reset test, because
-# those give the partition resets against the job stages (doc/test_plan.rst). Its ECC,
+# those give the partition resets against the job stages (Test plan, section Coverage). Its ECC,
 # key-generation and performance tests are left out of this build, because their code takes
 # longer to compile than the whole of the other builds and one P-256 signature runs for minutes.
 # The reference model is linked as a library, because Verilator would compile its C files as C++.
