@@ -69,7 +69,7 @@ test-core-ecc-verilator: $(CORE_ECC_BUILD)/verilator/Vtb $(CORE_ECC_BUILD)/cases
 check-programs:
 	cd dv/core_ecc && $(CORE_ECC_PYTHON) check_programs.py --curves P256,X25519,P384,P521 --count 2
 
-# The early-end formulas of doc/cost.rst against the program model, two to eight PEs.
+# The ECC early-end formulas of RSA operation costs against the program model, two to eight PEs.
 check-early-ends:
 	cd dv/core_ecc && $(CORE_ECC_PYTHON) check_early_ends.py --pe 2,3,4,5,6,7,8
 
