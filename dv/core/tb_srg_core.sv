@@ -15,6 +15,9 @@ module tb_srg_core;
   localparam longint unsigned CYCLE_LIMIT = 64'd400_000_000;
   localparam int JOB_MARGIN = 20_000;  // watchdog slack over the charge
 
+  typedef logic [out_addr_w(CFG)-1:0] out_addr_t;
+  typedef logic [ho_addr_w(CFG)-1:0] ho_addr_t;
+
   typedef int unsigned big_t[W];
   typedef int unsigned exp_t[EXP_W];
   typedef logic [MAX_BITS-1:0] num_t;
@@ -71,11 +74,11 @@ module tb_srg_core;
   key_req_t key_req[CORES];
   key_rsp_t key_rsp[CORES];
   logic out_wr[CORES];
-  logic [6:0] out_addr[CORES];
+  out_addr_t out_addr[CORES];
   host_word_t out_data[CORES];
   logic ho_wr[CORES];
   logic ho_rd[CORES];
-  logic [5:0] ho_addr[CORES];
+  ho_addr_t ho_addr[CORES];
   host_word_t ho_wdata[CORES];
   host_word_t ho_rdata[CORES];
   logic done_valid[CORES];

@@ -11,6 +11,9 @@ module tb_srg_core_ecc;
   localparam int JOB_MARGIN = 20_000;  // watchdog slack over the charge
   localparam int PART = 1;
 
+  typedef logic [out_addr_w(CFG)-1:0] out_addr_t;
+  typedef logic [ho_addr_w(CFG)-1:0] ho_addr_t;
+
   // CLOCK, RESET AND FRAME
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -33,11 +36,11 @@ module tb_srg_core_ecc;
   key_req_t key_req;
   key_rsp_t key_rsp;
   logic out_wr;
-  logic [6:0] out_addr;
+  out_addr_t out_addr;
   host_word_t out_data;
   logic ho_wr;
   logic ho_rd;
-  logic [5:0] ho_addr;
+  ho_addr_t ho_addr;
   host_word_t ho_wdata;
   logic done_valid;
   core_done_t done;

@@ -7,6 +7,9 @@ module tb_guard;
   localparam int unsigned NP = CFG.num_partitions;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
 
+  typedef logic [out_addr_w(CFG)-1:0] out_addr_t;
+  typedef logic [ho_addr_w(CFG)-1:0] ho_addr_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   int errors = 0;
@@ -36,11 +39,11 @@ module tb_guard;
   logic                     dispatch_slot;
   logic       [NC-1:0][1:0] slot_free;
   logic       [NC-1:0]      out_wr;
-  logic       [NC-1:0][6:0] out_addr;
+  out_addr_t  [NC-1:0]      out_addr;
   host_word_t [NC-1:0]      out_data;
   logic       [NC-1:0]      ho_wr;
   logic       [NC-1:0]      ho_rd;
-  logic       [NC-1:0][5:0] ho_addr;
+  ho_addr_t   [NC-1:0]      ho_addr;
   host_word_t [NC-1:0]      ho_wdata;
   host_word_t [NC-1:0]      ho_rdata;
   ho_free_t                 ho_free;
@@ -154,7 +157,7 @@ module tb_guard;
   task automatic write_result(int core, int slot, int words);
     for (int index = 0; index < words; index++) begin
       out_wr[core]   = 1'b1;
-      out_addr[core] = 7'(index);
+      out_addr[core] = out_addr_t'(index);
       out_data[core] = word_of(core, slot, index, 2);
       step();
     end
@@ -173,7 +176,7 @@ module tb_guard;
         has_slot: has_slot,
         drop: drop,
         status: status,
-        result: result_code < 0 ? 8'(id) : 8'(result_code),
+        result: result_code_e'(result_code < 0 ? 8'(id) : 8'(result_code)),
         charged: cost_t'(charged)
     };
     @(posedge clk);

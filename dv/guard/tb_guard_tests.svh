@@ -113,7 +113,7 @@ task automatic test_handover();
   give(1, 0, 6, 7, HALF_SECOND, 2);
   for (int index = 0; index < 32; index++) begin
     ho_wr[0] = 1'b1;
-    ho_addr[0] = 6'(index);
+    ho_addr[0] = ho_addr_t'(index);
     ho_wdata[0] = word_of(0, 2, index, 7);
     step();
   end
@@ -121,7 +121,7 @@ task automatic test_handover();
   check(slot_free[0] == 2'b11, "first half took an output slot");
   for (int index = 0; index <= 32; index++) begin
     ho_rd[1]   = index < 32;
-    ho_addr[1] = 6'(index);
+    ho_addr[1] = ho_addr_t'(index);
     @(posedge clk);
     if (index > 0) begin
       check(ho_rdata[1] == word_of(0, 2, index - 1, 7), $sformatf(
@@ -146,7 +146,7 @@ task automatic test_handover();
   give(2, 0, 0, 1, HALF_FIRST, 2);
   for (int index = 0; index <= 32; index++) begin
     ho_rd[2]   = index < 32;
-    ho_addr[2] = 6'(index);
+    ho_addr[2] = ho_addr_t'(index);
     @(posedge clk);
     if (index > 0) begin
       check(ho_rdata[2] == '0, $sformatf("freed entry word %0d reads %h", index - 1, ho_rdata[2]));

@@ -389,7 +389,7 @@ module tb_keygen;
     int half_words;
     big_t p, q, modulus;
     part = int'(job.job.part);
-    report = '{part: job.job.part, status: ST_OK, result: '0, used: '0, aborted: 1'b0};
+    report = '{part: job.job.part, status: ST_OK, result: RESULT_NONE, used: '0, aborted: 1'b0};
     record = '{
         part: job.job.part,
         job_id: job.job.job_id,
@@ -451,7 +451,7 @@ module tb_keygen;
                   "%0d: round on %h gives %0d status %s", cycle, candidate, result, status.name()
               );
             report.status = status;
-            report.result = result;
+            report.result = result_code_e'(result);
           end
           OP_KG_RSA_PREP: begin
             big_t dp, dq, qinv, exponent, message, s_p, s_q, h, signature;

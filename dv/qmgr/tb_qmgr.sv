@@ -1705,7 +1705,7 @@ module tb_qmgr
         has_data = (is_ecc(info.opcode) || info.opcode == OP_RSA_KEYGEN) ?
             info.core_status == ST_OK : info.dst_words != 0;
         offer = '{part: j.part, job_id: j.job_id, core: core_id_t'(c), has_data: has_data,
-                  slot: slot[0], status: info.core_status, result: info.result,
+                  slot: slot[0], status: info.core_status, result: result_code_e'(info.result),
                   charged: 48'(charge_of(tag))};
         if (hold_tags.exists(tag)) held_offers.push_back(offer);
         else offers.push_back(offer);

@@ -14,6 +14,9 @@ module tb_sched;
   localparam int unsigned RESULT_WORDS = 4;
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
 
+  typedef logic [out_addr_w(CFG)-1:0] out_addr_t;
+  typedef logic [ho_addr_w(CFG)-1:0] ho_addr_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int errors = 0;
@@ -72,11 +75,11 @@ module tb_sched;
   job_end_t                                                end_event;
   cost_t                       [NP-1:0]                    charge_total;
   logic                        [NC-1:0]                    out_wr;
-  logic                        [NC-1:0][              6:0] out_addr;
+  out_addr_t                   [NC-1:0]                    out_addr;
   host_word_t                  [NC-1:0]                    out_data;
   logic                        [NC-1:0]                    ho_wr;
   logic                        [NC-1:0]                    ho_rd;
-  logic                        [NC-1:0][              5:0] ho_addr;
+  ho_addr_t                    [NC-1:0]                    ho_addr;
   host_word_t                  [NC-1:0]                    ho_wdata;
   host_word_t                  [NC-1:0]                    ho_rdata;
   logic                                                    result_valid;
@@ -287,7 +290,7 @@ module tb_sched;
           // a first half finds its entry zeroed
           if (dispatch.half == HALF_FIRST) begin
             ho_rd[core] <= 1'b1;
-            ho_addr[core] <= 6'd0;
+            ho_addr[core] <= '0;
             read_index <= 0;
             read_expect <= '0;
           end
@@ -318,21 +321,21 @@ module tb_sched;
             if (cores[core].half == HALF_FIRST) begin
               if (age >= 2 && age < 2 + RESULT_WORDS) begin
                 ho_wr[core] <= 1'b1;
-                ho_addr[core] <= 6'(age - 2);
+                ho_addr[core] <= ho_addr_t'(age - 2);
                 ho_wdata[core] <= word_of(
                     int'(running.part), int'(running.job_id), int'(age - 2), 1
                 );
               end
             end else if (left < RESULT_WORDS) begin
               out_wr[core]   <= 1'b1;
-              out_addr[core] <= 7'(left);
+              out_addr[core] <= out_addr_t'(left);
               out_data[core] <= word_of(int'(running.part), int'(running.job_id), int'(left), 2);
             end else if (cores[core].half == HALF_SECOND && left < 2 * RESULT_WORDS
                          && job_first_ok[int'(running.part)][int'(running.job_id)]) begin
               int unsigned index;
               index = left - RESULT_WORDS;
               ho_rd[core] <= 1'b1;
-              ho_addr[core] <= 6'(index);
+              ho_addr[core] <= ho_addr_t'(index);
               read_index <= int'(index);
               read_expect <= word_of(int'(running.part), int'(running.job_id), int'(index), 1);
             end
@@ -346,7 +349,7 @@ module tb_sched;
                 job_id: running.job_id,
                 half: cores[core].half,
                 status: aborted ? ST_OK : cores[core].status,
-                result: 8'(running.job_id + 1),
+                result: result_code_e'(running.job_id + 1),
                 used: cost_t'(longint'(age) + 1),
                 aborted: aborted
             };

@@ -115,6 +115,16 @@ package srg_pkg;
     return (value <= 2) ? 1 : $clog2(value);
   endfunction
 
+  // word address of an output slot, which holds a full-size result
+  function automatic int unsigned out_addr_w(srg_cfg_t cfg);
+    return $clog2(max_host_words(cfg));
+  endfunction
+
+  // word address of a CRT hand-over entry, which holds a half-size value
+  function automatic int unsigned ho_addr_w(srg_cfg_t cfg);
+    return $clog2(max_host_words(cfg) >> 1);
+  endfunction
+
   // OPCODES
   typedef enum logic [7:0] {
     OP_RSA_MODEXP   = 8'h01,
@@ -168,6 +178,12 @@ package srg_pkg;
     ST_SIG_INVALID   = 8'h11
   } status_e;
 
+  // RESULT CODES
+  typedef enum logic [7:0] {
+    RESULT_NONE = 8'h00,
+    RESULT_PASS = 8'h01   // probable prime or valid signature
+  } result_code_e;
+
   // a status that pauses the partition's submission ring
   function automatic logic status_pauses(status_e status);
     case (status)
@@ -208,13 +224,13 @@ package srg_pkg;
   } desc_t;  // bit 0 is bit 0 of word 0
 
   typedef struct packed {
-    logic [15:0] reserved1;
-    cost_t       charged;
-    logic [7:0]  reserved0;
-    logic [7:0]  result;
-    opcode_e     opcode;
-    status_e     status;
-    tag_t        tag;
+    logic [15:0]  reserved1;
+    cost_t        charged;
+    logic [7:0]   reserved0;
+    result_code_e result;
+    opcode_e      opcode;
+    status_e      status;
+    tag_t         tag;
   } cpl_t;
 
   // JOB RECORDS
@@ -248,13 +264,13 @@ package srg_pkg;
 
   // What a core reports when its job has ended and its RAMs are scrubbed.
   typedef struct packed {
-    part_id_t   part;
-    logic [3:0] job_id;
-    crt_half_e  half;
-    status_e    status;
-    logic [7:0] result;   // result code (probable prime, valid signature)
-    cost_t      used;     // core-busy cycles, scrub included
-    logic       aborted;  // partition reset, no completion
+    part_id_t     part;
+    logic [3:0]   job_id;
+    crt_half_e    half;
+    status_e      status;
+    result_code_e result;
+    cost_t        used;     // core-busy cycles, scrub included
+    logic         aborted;  // partition reset, no completion
   } core_done_t;
 
   // SHARED PORTS
@@ -356,7 +372,7 @@ package srg_pkg;
     logic                has_data;  // result words wait in the output slot
     logic                slot;      // output slot of the core
     status_e             status;
-    logic [7:0]          result;
+    result_code_e        result;
     cost_t               charged;   // cycles used by every half of the job
   } result_t;
 
@@ -369,7 +385,7 @@ package srg_pkg;
     logic                has_slot;  // an output slot was allocated to the job
     logic                drop;      // partition reset, free the slot and report nothing
     status_e             status;
-    logic [7:0]          result;
+    result_code_e        result;
     cost_t               charged;
   } job_end_t;
 

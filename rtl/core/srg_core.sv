@@ -3,44 +3,46 @@ module srg_core
   import srg_pkg::*;
   import srg_core_pkg::*;
 #(
-    parameter srg_pkg::srg_cfg_t CFG         = srg_pkg::SRG_DEFAULT_CFG,
-    parameter int unsigned       CORE_ID     = 0,
-    parameter type               dispatch_t  = srg_pkg::dispatch_t,
-    parameter type               core_done_t = srg_pkg::core_done_t,
-    parameter type               stage_req_t = srg_pkg::stage_req_t,
-    parameter type               stage_rsp_t = srg_pkg::stage_rsp_t,
-    parameter type               key_req_t   = srg_pkg::key_req_t,
-    parameter type               key_rsp_t   = srg_pkg::key_rsp_t
+    parameter srg_pkg::srg_cfg_t CFG = srg_pkg::SRG_DEFAULT_CFG,
+    parameter int unsigned CORE_ID = 0,
+    parameter type dispatch_t = srg_pkg::dispatch_t,
+    parameter type core_done_t = srg_pkg::core_done_t,
+    parameter type stage_req_t = srg_pkg::stage_req_t,
+    parameter type stage_rsp_t = srg_pkg::stage_rsp_t,
+    parameter type key_req_t = srg_pkg::key_req_t,
+    parameter type key_rsp_t = srg_pkg::key_rsp_t,
+    parameter type out_addr_t = logic [srg_pkg::out_addr_w(CFG)-1:0],
+    parameter type ho_addr_t = logic [srg_pkg::ho_addr_w(CFG)-1:0]
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  srg_pkg::frame_phase_t       frame_i,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  srg_pkg::frame_phase_t frame_i,
     // DISPATCH
-    input  logic                        dispatch_valid_i,
-    input  dispatch_t                   dispatch_i,
-    output logic                        idle_o,
-    input  logic                        entropy_valid_i,
-    input  srg_pkg::host_word_t         entropy_word_i,
-    input  logic                        abort_i,
+    input  logic                  dispatch_valid_i,
+    input  dispatch_t             dispatch_i,
+    output logic                  idle_o,
+    input  logic                  entropy_valid_i,
+    input  srg_pkg::host_word_t   entropy_word_i,
+    input  logic                  abort_i,
     // STAGING
-    output stage_req_t                  stage_req_o,
-    input  stage_rsp_t                  stage_rsp_i,
+    output stage_req_t            stage_req_o,
+    input  stage_rsp_t            stage_rsp_i,
     // KEY STORE
-    output key_req_t                    key_req_o,
-    input  key_rsp_t                    key_rsp_i,
+    output key_req_t              key_req_o,
+    input  key_rsp_t              key_rsp_i,
     // OUTPUT SLOT
-    output logic                        out_wr_o,
-    output logic                  [6:0] out_addr_o,
-    output srg_pkg::host_word_t         out_data_o,
+    output logic                  out_wr_o,
+    output out_addr_t             out_addr_o,
+    output srg_pkg::host_word_t   out_data_o,
     // CRT HAND-OVER
-    output logic                        ho_wr_o,
-    output logic                        ho_rd_o,
-    output logic                  [5:0] ho_addr_o,
-    output srg_pkg::host_word_t         ho_wdata_o,
-    input  srg_pkg::host_word_t         ho_rdata_i,
+    output logic                  ho_wr_o,
+    output logic                  ho_rd_o,
+    output ho_addr_t              ho_addr_o,
+    output srg_pkg::host_word_t   ho_wdata_o,
+    input  srg_pkg::host_word_t   ho_rdata_i,
     // COMPLETION
-    output logic                        done_valid_o,
-    output core_done_t                  done_o
+    output logic                  done_valid_o,
+    output core_done_t            done_o
 );
 
   localparam int unsigned SCRUB_WORDS = OPND_REGS * max_words(CFG);
@@ -54,27 +56,27 @@ module srg_core
   } job_state_e;
 
   // JOB CONTROL
-  job_state_e        state_q;
-  part_id_t          job_part_q;
-  logic        [3:0] job_id_q;
-  crt_half_e         job_half_q;
-  slot_id_t          job_key_slot_q;
-  stage_addr_t       job_stage_base_q;
-  logic              abort_q;
-  cost_t             used_q;
-  status_e           status_q;
-  logic        [7:0] result_q;
-  ram_addr_t         scrub_addr_q;
-  logic              scrub_first;
-  logic              scrub_last;
-  logic              units_idle;
-  logic              seq_busy;
-  logic              seq_done;
-  status_e           seq_status;
-  logic        [7:0] seq_result;
-  logic              mmul_ready;
-  logic              alu_ready;
-  logic              xfer_ready;
+  job_state_e         state_q;
+  part_id_t           job_part_q;
+  logic         [3:0] job_id_q;
+  crt_half_e          job_half_q;
+  slot_id_t           job_key_slot_q;
+  stage_addr_t        job_stage_base_q;
+  logic               abort_q;
+  cost_t              used_q;
+  status_e            status_q;
+  result_code_e       result_q;
+  ram_addr_t          scrub_addr_q;
+  logic               scrub_first;
+  logic               scrub_last;
+  logic               units_idle;
+  logic               seq_busy;
+  logic               seq_done;
+  status_e            seq_status;
+  result_code_e       seq_result;
+  logic               mmul_ready;
+  logic               alu_ready;
+  logic               xfer_ready;
 
   assign idle_o = state_q == JOB_IDLE;
   assign units_idle = mmul_ready && alu_ready && xfer_ready;
@@ -92,7 +94,7 @@ module srg_core
       abort_q          <= 1'b0;
       used_q           <= '0;
       status_q         <= ST_OK;
-      result_q         <= '0;
+      result_q         <= RESULT_NONE;
       scrub_addr_q     <= '0;
     end else begin
       if (state_q != JOB_IDLE) begin
@@ -204,61 +206,61 @@ module srg_core
   end
 
   // SEQUENCER
-  logic            seq_mmul_valid;
-  mmul_req_t       seq_mmul_req;
-  logic            seq_alu_valid;
-  alu_req_t        seq_alu_req;
-  logic            seq_xfer_valid;
-  xfer_req_t       seq_xfer_req;
-  mmul_rsp_t       mmul_rsp;
-  mmul_rsp_t       seq_mmul_rsp;
-  alu_rsp_t        alu_rsp;
-  xfer_rsp_t       xfer_rsp;
-  ram_rd_t         exp_rd;
-  bank_e           exp_bank;
-  digit_t          exp_rdata;
+  logic         seq_mmul_valid;
+  mmul_req_t    seq_mmul_req;
+  logic         seq_alu_valid;
+  alu_req_t     seq_alu_req;
+  logic         seq_xfer_valid;
+  xfer_req_t    seq_xfer_req;
+  mmul_rsp_t    mmul_rsp;
+  mmul_rsp_t    seq_mmul_rsp;
+  alu_rsp_t     alu_rsp;
+  xfer_rsp_t    xfer_rsp;
+  ram_rd_t      exp_rd;
+  bank_e        exp_bank;
+  digit_t       exp_rdata;
 
   // SEQUENCERS
   // The opcode picks the sequencer at dispatch. Only one runs, so their requests are muxed
   // by the flag, not arbitrated.
-  logic            ecc_start;
-  logic            ecc_q;
-  logic            ecc_active;
-  logic            exp_busy;
-  logic            exp_done;
-  status_e         exp_status;
-  logic      [7:0] exp_result;
-  logic            exp_mmul_valid;
-  mmul_req_t       exp_mmul_req;
-  logic            exp_alu_valid;
-  alu_req_t        exp_alu_req;
-  logic            exp_xfer_valid;
-  xfer_req_t       exp_xfer_req;
-  ram_rd_t         exp_seq_rd;
-  bank_e           exp_seq_bank;
-  logic            ecc_busy;
-  logic            ecc_done;
-  status_e         ecc_status;
-  logic      [7:0] ecc_result;
-  logic            ecc_mmul_valid;
-  mmul_req_t       ecc_mmul_req;
-  logic            ecc_alu_valid;
-  alu_req_t        ecc_alu_req;
-  logic            ecc_alu_to_mod;
-  logic            ecc_xfer_valid;
-  xfer_req_t       ecc_xfer_req;
-  ram_rd_t         ecc_rd;
-  bank_e           ecc_bank;
-  logic            alu_to_mod;
-  logic            alu_to_mod_q;
+  logic         ecc_start;
+  logic         ecc_q;
+  logic         ecc_active;
+  logic         exp_busy;
+  logic         exp_done;
+  status_e      exp_status;
+  result_code_e exp_result;
+  logic         exp_mmul_valid;
+  mmul_req_t    exp_mmul_req;
+  logic         exp_alu_valid;
+  alu_req_t     exp_alu_req;
+  logic         exp_xfer_valid;
+  xfer_req_t    exp_xfer_req;
+  ram_rd_t      exp_seq_rd;
+  bank_e        exp_seq_bank;
+  logic         ecc_busy;
+  logic         ecc_done;
+  status_e      ecc_status;
+  result_code_e ecc_result;
+  logic         ecc_mmul_valid;
+  mmul_req_t    ecc_mmul_req;
+  logic         ecc_alu_valid;
+  alu_req_t     ecc_alu_req;
+  logic         ecc_alu_to_mod;
+  logic         ecc_xfer_valid;
+  xfer_req_t    ecc_xfer_req;
+  ram_rd_t      ecc_rd;
+  bank_e        ecc_bank;
+  logic         alu_to_mod;
+  logic         alu_to_mod_q;
 
   // each sequencer sees only the responses to its own requests
-  mmul_rsp_t       exp_mmul_rsp;
-  mmul_rsp_t       ecc_mmul_rsp;
-  alu_rsp_t        exp_alu_rsp;
-  alu_rsp_t        ecc_alu_rsp;
-  xfer_rsp_t       exp_xfer_rsp;
-  xfer_rsp_t       ecc_xfer_rsp;
+  mmul_rsp_t    exp_mmul_rsp;
+  mmul_rsp_t    ecc_mmul_rsp;
+  alu_rsp_t     exp_alu_rsp;
+  alu_rsp_t     ecc_alu_rsp;
+  xfer_rsp_t    exp_xfer_rsp;
+  xfer_rsp_t    ecc_xfer_rsp;
 
   always_comb begin
     exp_mmul_rsp = seq_mmul_rsp;
@@ -492,7 +494,9 @@ module srg_core
       .stage_req_t(stage_req_t),
       .stage_rsp_t(stage_rsp_t),
       .key_req_t  (key_req_t),
-      .key_rsp_t  (key_rsp_t)
+      .key_rsp_t  (key_rsp_t),
+      .out_addr_t (out_addr_t),
+      .ho_addr_t  (ho_addr_t)
   ) u_xfer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -10,7 +10,9 @@ module srg_core_xfer
     parameter type stage_req_t = srg_pkg::stage_req_t,
     parameter type stage_rsp_t = srg_pkg::stage_rsp_t,
     parameter type key_req_t = srg_pkg::key_req_t,
-    parameter type key_rsp_t = srg_pkg::key_rsp_t
+    parameter type key_rsp_t = srg_pkg::key_rsp_t,
+    parameter type out_addr_t = logic [out_addr_w(CFG)-1:0],
+    parameter type ho_addr_t = logic [ho_addr_w(CFG)-1:0]
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -41,11 +43,11 @@ module srg_core_xfer
     input  key_rsp_t                     key_rsp_i,
     // GUARD
     output logic                         out_wr_o,
-    output logic         [          6:0] out_addr_o,
+    output out_addr_t                    out_addr_o,
     output host_word_t                   out_data_o,
     output logic                         ho_wr_o,
     output logic                         ho_rd_o,
-    output logic         [          5:0] ho_addr_o,
+    output ho_addr_t                     ho_addr_o,
     output host_word_t                   ho_wdata_o,
     input  host_word_t                   ho_rdata_i
 );
@@ -257,7 +259,7 @@ module srg_core_xfer
   logic source_rd;
   logic out_wr_q;
   logic ho_wr_q;
-  logic [6:0] out_addr_q;
+  out_addr_t out_addr_q;
   host_word_t out_data_q;
   digit_t low_q;
 
@@ -281,7 +283,7 @@ module srg_core_xfer
       if (local_data && !data_low) begin
         out_wr_q   <= op_q.op == XFER_OUT;
         ho_wr_q    <= op_q.op == XFER_HO_OUT;
-        out_addr_q <= 7'(op_q.offset) + 7'((tick_q - tick_t'(3)) >> 1);
+        out_addr_q <= out_addr_t'(op_q.offset) + out_addr_t'((tick_q - tick_t'(3)) >> 1);
       end
     end
   end
@@ -313,15 +315,18 @@ module srg_core_xfer
   end
 
   // source index and the outbound word addresses
-  logic [5:0] source_word;
+  localparam int unsigned SourceW = (ho_addr_w(CFG) > ENTROPY_W) ? ho_addr_w(CFG) : ENTROPY_W;
 
-  assign source_word = 6'(tick_q >> 1);
+  logic [SourceW-1:0] source_word;
+
+  assign source_word = SourceW'(tick_q >> 1);
 
   assign entropy_rd_o = source_rd && (op_q.op == XFER_ENTROPY_IN);
   assign entropy_index_o = ENTROPY_W'(op_q.offset) + ENTROPY_W'(source_word);
   assign ho_rd_o = source_rd && (op_q.op == XFER_HO_IN);
   assign ho_wr_o = ho_wr_q;
-  assign ho_addr_o = ho_wr_q ? out_addr_q[5:0] : 6'(op_q.offset) + 6'(source_word);
+  assign ho_addr_o = ho_wr_q ? ho_addr_t'(out_addr_q)
+      : ho_addr_t'(op_q.offset) + ho_addr_t'(source_word);
   assign ho_wdata_o = out_data_q;
   assign out_wr_o = out_wr_q;
   assign out_addr_o = out_addr_q;
@@ -382,7 +387,7 @@ module srg_core_xfer
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && req_i.op == XFER_ENTROPY_IN
-      |-> int'(req_i.offset) + int'(req_i.m) / 2 <= ENTROPY_WORDS);
+      |-> int'(req_i.offset) + (int'(req_i.m) >> 1) <= ENTROPY_WORDS);
 
   // the last frame word is written by the done cycle at the latest
   assert property (@(posedge clk_i) disable iff (!rst_ni)

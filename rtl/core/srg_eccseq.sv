@@ -18,15 +18,15 @@ module srg_eccseq
     input logic rst_ni,
 
     // JOB
-    input  logic            start_i,
+    input  logic         start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dispatch_t       dispatch_i,  // valid with start_i
+    input  dispatch_t    dispatch_i,  // valid with start_i
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            abort_i,
-    output logic            busy_o,
-    output logic            done_o,
-    output status_e         status_o,
-    output logic      [7:0] result_o,
+    input  logic         abort_i,
+    output logic         busy_o,
+    output logic         done_o,
+    output status_e      status_o,
+    output result_code_e result_o,
 
     // MULTIPLIER
     output logic      mmul_valid_o,
@@ -99,7 +99,7 @@ module srg_eccseq
   digit_t                      low_q;
   logic                        done_q;
   status_e                     status_q;
-  logic         [         7:0] result_q;
+  result_code_e                result_q;
 
   logic                        alu_to_mod_q;
 
@@ -434,7 +434,7 @@ module srg_eccseq
       low_q         <= '0;
       done_q        <= 1'b0;
       status_q      <= ST_OK;
-      result_q      <= '0;
+      result_q      <= RESULT_NONE;
       alu_to_mod_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
@@ -472,7 +472,7 @@ module srg_eccseq
             state_q  <= ST_IDLE;
             done_q   <= 1'b1;
             status_q <= ST_FAULT;
-            result_q <= '0;
+            result_q <= RESULT_NONE;
           end else begin
             unique case (inst.kind)
               EK_MMUL, EK_ALU, EK_LOADC, EK_XFER: state_q <= ST_ISSUE;
@@ -521,7 +521,7 @@ module srg_eccseq
                 state_q  <= ST_IDLE;
                 done_q   <= 1'b1;
                 status_q <= end_status(eend_e'(inst.op), retry_q, fault_q);
-                result_q <= (eend_e'(inst.op) == EE_VALID) ? 8'd1 : 8'd0;
+                result_q <= (eend_e'(inst.op) == EE_VALID) ? RESULT_PASS : RESULT_NONE;
               end
             endcase
           end
@@ -566,7 +566,7 @@ module srg_eccseq
                   state_q  <= ST_IDLE;
                   done_q   <= 1'b1;
                   status_q <= ST_KEY_SLOT;
-                  result_q <= '0;
+                  result_q <= RESULT_NONE;
                 end
               end
             endcase

@@ -17,16 +17,16 @@ module srg_expseq
     input logic rst_ni,
 
     // JOB
-    input  logic            start_i,     // one cycle, on the dispatch phase of the frame
+    input  logic         start_i,     // one cycle, on the dispatch phase of the frame
     // The core keeps the bookkeeping fields and the hand-over entry.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dispatch_t       dispatch_i,  // valid with start_i
+    input  dispatch_t    dispatch_i,  // valid with start_i
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            abort_i,     // seen at the next instruction boundary
-    output logic            busy_o,
-    output logic            done_o,      // one cycle
-    output status_e         status_o,    // valid with done_o
-    output logic      [7:0] result_o,    // valid with done_o
+    input  logic         abort_i,     // seen at the next instruction boundary
+    output logic         busy_o,
+    output logic         done_o,      // one cycle
+    output status_e      status_o,    // valid with done_o
+    output result_code_e result_o,    // valid with done_o
 
     // MULTIPLIER
     output logic      mmul_valid_o,
@@ -71,52 +71,52 @@ module srg_expseq
   } state_e;
 
   // JOB CONSTANTS
-  sizes_t                    sizes_q;
-  logic                      public_q;
-  crt_half_e                 half_q;
-  size_bits_t                exp_bits_q;
-  width_t                    k_q;
+  sizes_t                      sizes_q;
+  logic                        public_q;
+  crt_half_e                   half_q;
+  size_bits_t                  exp_bits_q;
+  width_t                      k_q;
 
   // SEQUENCER STATE
-  state_e                    state_q;
-  pc_t                       pc_q;
-  pc_t        [         1:0] return_q;  // two-deep call stack
-  pc_t                       entry;
-  uinst_t                    inst;
-  logic       [RES_REGS-1:0] in_d_q;  // result register lives in bank D
-  logic                      acc_q;  // ACC is R1, TMP is R0
-  count_t                    count_q;
-  slot_idx_t                 table_q;
-  slot_idx_t                 table_max_q;
-  logic                      table_odd_q;
-  pos_t                      pos_q;
-  width_t                    width_q;
-  slot_idx_t                 digit_slot_q;
-  logic                      digit_zero_q;
-  logic       [         2:0] shift_q;
-  ram_addr_t                 exp_addr_q;
-  bank_e                     exp_bank_q;
-  ram_addr_t                 read_addr_q;
-  logic       [         1:0] read_phase_q;  // DIGIT and CHECK reads
-  logic                      pass_q;
-  bank_e                     check_bank_q;
-  digit_t                    low_q;
-  logic                      witness_q;
-  logic                      decided_q;
-  logic                      less_q;
-  logic                      equal_q;
-  logic                      abort_q;
-  logic                      done_q;
-  status_e                   status_q;
-  logic       [         7:0] result_q;
+  state_e                      state_q;
+  pc_t                         pc_q;
+  pc_t          [         1:0] return_q;  // two-deep call stack
+  pc_t                         entry;
+  uinst_t                      inst;
+  logic         [RES_REGS-1:0] in_d_q;  // result register lives in bank D
+  logic                        acc_q;  // ACC is R1, TMP is R0
+  count_t                      count_q;
+  slot_idx_t                   table_q;
+  slot_idx_t                   table_max_q;
+  logic                        table_odd_q;
+  pos_t                        pos_q;
+  width_t                      width_q;
+  slot_idx_t                   digit_slot_q;
+  logic                        digit_zero_q;
+  logic         [         2:0] shift_q;
+  ram_addr_t                   exp_addr_q;
+  bank_e                       exp_bank_q;
+  ram_addr_t                   read_addr_q;
+  logic         [         1:0] read_phase_q;  // DIGIT and CHECK reads
+  logic                        pass_q;
+  bank_e                       check_bank_q;
+  digit_t                      low_q;
+  logic                        witness_q;
+  logic                        decided_q;
+  logic                        less_q;
+  logic                        equal_q;
+  logic                        abort_q;
+  logic                        done_q;
+  status_e                     status_q;
+  result_code_e                result_q;
 
 
   // EXPONENT SCAN
-  logic                      scan_start;
-  words_t                    scan_index;
-  logic                      scan_last;
-  pos_t                      scan_zeros;
-  pos_t                      scan_length;
+  logic                        scan_start;
+  words_t                      scan_index;
+  logic                        scan_last;
+  pos_t                        scan_zeros;
+  pos_t                        scan_length;
 
   assign scan_start = state_q == ST_RUN && !abort_q && inst.kind == U_SCAN;
 
@@ -407,7 +407,7 @@ module srg_expseq
       abort_q      <= 1'b0;
       done_q       <= 1'b0;
       status_q     <= ST_OK;
-      result_q     <= '0;
+      result_q     <= RESULT_NONE;
     end else begin
       done_q <= 1'b0;
       if (state_q != ST_IDLE && abort_i) begin
@@ -444,7 +444,7 @@ module srg_expseq
             state_q  <= ST_IDLE;
             done_q   <= 1'b1;
             status_q <= ST_FAULT;
-            result_q <= '0;
+            result_q <= RESULT_NONE;
           end else begin
             unique case (inst.kind)
               U_MMUL, U_ALU, U_XFER: state_q <= ST_ISSUE;
@@ -542,10 +542,10 @@ module srg_expseq
                 return_q <= {return_q[1], return_q[1]};
               end
               default: begin
-                state_q  <= ST_IDLE;
-                done_q   <= 1'b1;
+                state_q <= ST_IDLE;
+                done_q <= 1'b1;
                 status_q <= end_status(uend_e'(inst.op));
-                result_q <= (uend_e'(inst.op) == E_WITNESS) ? {7'd0, witness_q} : '0;
+                result_q <= (uend_e'(inst.op) == E_WITNESS && witness_q) ? RESULT_PASS : RESULT_NONE;
               end
             endcase
           end
@@ -585,7 +585,7 @@ module srg_expseq
                   state_q  <= ST_IDLE;
                   done_q   <= 1'b1;
                   status_q <= ST_KEY_SLOT;
-                  result_q <= '0;
+                  result_q <= RESULT_NONE;
                 end
               end
             endcase

@@ -314,7 +314,7 @@ module srg_expseq_decode
   a_entropy_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_i.kind == U_XFER && xfer_req.op == XFER_ENTROPY_IN |->
-      32'(xfer_offset) + 32'(op_words) / 2 <= ENTROPY_WORDS);
+      32'(xfer_offset) + (32'(op_words) >> 1) <= ENTROPY_WORDS);
 `endif
 
 endmodule

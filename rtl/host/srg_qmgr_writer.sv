@@ -104,7 +104,7 @@ module srg_qmgr_writer
     logic       slot;
     logic       has_data;
     status_e    status;
-    logic [7:0] result;
+    result_code_e result;
     cost_t      charged;
     info_t      info;
     logic [2:0] issued;        // data bursts issued

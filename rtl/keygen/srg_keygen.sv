@@ -93,7 +93,7 @@ module srg_keygen
     size_bits_t size_bits;
     slot_id_t base;
     logic [KEY_LEN_W-1:0] length;
-    logic [31:0] exponent;
+    exponent_t exponent;
     kg_step_e step;
     logic prime;
     logic swap;  // q came out above p
@@ -334,7 +334,7 @@ module srg_keygen
         // new request; e must be odd and at least 3
         if (request_take && request_part == PartW'(part)) begin
           logic exponent_ok;
-          exponent_ok = req_i.exponent[0] && req_i.exponent >= 32'd3;
+          exponent_ok = req_i.exponent[0] && req_i.exponent >= exponent_t'(3);
           context_value = '0;
           context_value.active = 1'b1;
           context_value.rsa = req_i.job.opcode == OP_RSA_KEYGEN;
@@ -423,7 +423,7 @@ module srg_keygen
               end else if (sub_end_i.status == ST_ENTROPY) begin
                 context_value.status = ST_ENTROPY;
                 context_value.step   = STEP_ZERO;
-              end else if (sub_end_i.status == ST_OK && sub_end_i.result == 8'd1) begin
+              end else if (sub_end_i.status == ST_OK && sub_end_i.result == RESULT_PASS) begin
                 context_value.rounds = context_value.rounds + 1'b1;
                 if (context_value.rounds == mr_rounds(context_value.size_bits >> 1)) begin
                   context_value.step = STEP_EXACT;

@@ -103,15 +103,15 @@ module srg_keygen_exec
   endfunction
 
   // TRIAL DIVISION
-  logic        sieve_start;
-  logic        sieve_clear;
-  logic        sieve_ref;
-  logic        sieve_word;
-  logic        sieve_ready;
-  logic        sieve_composite;
-  logic [31:0] sieve_y;
-  logic        sieve_close;
-  logic        sieve_above;
+  logic      sieve_start;
+  logic      sieve_clear;
+  logic      sieve_ref;
+  logic      sieve_word;
+  logic      sieve_ready;
+  logic      sieve_composite;
+  exponent_t sieve_y;
+  logic      sieve_close;
+  logic      sieve_above;
 
   srg_keygen_sieve u_sieve (
       .clk_i       (clk_i),
@@ -226,7 +226,7 @@ module srg_keygen_exec
         key_write = 1'b1;
         key_slot  = crt_slot;
         key_index = '0;
-        key_data  = {32'h0, sieve_y};
+        key_data  = host_word_t'(sieve_y);
       end
       EX_SWAP_READ_A: begin
         key_want = 1'b1;

@@ -75,6 +75,7 @@ module srg_keygen_exec_div
   host_word_t        div_read_data;
   logic              div_release;
   logic              div_busy;
+  exponent_t         exponent_less;  // e minus the inverse, stored in place of it
 
   srg_keygen_divstep #(
       .CFG      (CFG),
@@ -159,8 +160,9 @@ module srg_keygen_exec_div
   assign div_load_addr = div_addr_t'(index_q);
   assign div_load_data = operand.from_key
       ? (operand.clear_low && index_q == '0 ? {key_rdata_i[63:1], 1'b0} : key_rdata_i)
-      : {32'h0, ticket_i.exponent};
+      : host_word_t'(ticket_i.exponent);
   assign div_req_valid = state_q == DV_REQUEST;
+  assign exponent_less = ticket_i.exponent - exponent_t'(div_read_data);
   assign div_read_addr = div_addr_t'(index_q);
   assign div_release = state_q == DV_RELEASE;
 
@@ -223,8 +225,7 @@ module srg_keygen_exec_div
         end
 
         DV_RESULT_TAKE: begin
-          data_q <= (result_words == index_t'(1)) ? {32'h0, ticket_i.exponent - div_read_data[31:0]}
-              : div_read_data;
+          data_q  <= (result_words == index_t'(1)) ? host_word_t'(exponent_less) : div_read_data;
           state_q <= DV_RESULT_WRITE;
         end
 

@@ -43,10 +43,10 @@ module srg_keygen_fetch
     F_SEND
   } state_e;
 
-  state_e        state_q;
-  job_t          job_q;
-  logic   [31:0] exponent_q;
-  logic          dropped;
+  state_e    state_q;
+  job_t      job_q;
+  exponent_t exponent_q;
+  logic      dropped;
 
   assign dropped = (state_q != F_IDLE) && part_reset_i[PartW'(job_q.part)];
 
@@ -73,7 +73,8 @@ module srg_keygen_fetch
         F_WAIT: begin
           // An e of 2^32 or above is passed on as zero, which the context refuses as KEY_INVALID.
           if (stage_rsp_i.valid) begin
-            exponent_q <= (stage_rsp_i.rdata[63:32] == '0) ? stage_rsp_i.rdata[31:0] : '0;
+            exponent_q <= (stage_rsp_i.rdata[HOST_WORD_W-1:EXPONENT_W] == '0)
+                ? exponent_t'(stage_rsp_i.rdata) : '0;
             state_q <= F_SEND;
           end
         end

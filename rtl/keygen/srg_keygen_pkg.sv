@@ -3,10 +3,14 @@ package srg_keygen_pkg;
   import srg_pkg::*;
 
   // TYPES
+  localparam int unsigned EXPONENT_W = 32;  // the public exponent e is below 2^32
+
+  typedef logic [EXPONENT_W-1:0] exponent_t;
+
   // A generation request as the scheduler hands it over, with e read from staging.
   typedef struct packed {
-    job_t        job;
-    logic [31:0] exponent;
+    job_t      job;
+    exponent_t exponent;
   } kg_req_t;
 
   // A sub-job of a context. A finish record uses no core and completes the request with status.
@@ -19,11 +23,11 @@ package srg_keygen_pkg;
   } kg_sub_t;
 
   typedef struct packed {
-    part_id_t   part;
-    status_e    status;
-    logic [7:0] result;
-    cost_t      used;
-    logic       aborted;  // dropped or stopped by a partition reset
+    part_id_t     part;
+    status_e      status;
+    result_code_e result;
+    cost_t        used;
+    logic         aborted;  // dropped or stopped by a partition reset
   } kg_sub_end_t;
 
   // CONTEXT STEPS
@@ -79,7 +83,7 @@ package srg_keygen_pkg;
     size_bits_t           size_bits;
     slot_id_t             base;
     logic [KEY_LEN_W-1:0] length;
-    logic [31:0]          exponent;
+    exponent_t            exponent;
     logic                 prime;      // 0 for p, 1 for q
     logic                 swap;       // q is above p
     kg_draw_t             draw;
@@ -135,7 +139,7 @@ package srg_keygen_pkg;
       opcode_e opcode, size_bits_t size_bits, curve_e curve);
     int unsigned witness_words;
     logic [ENTROPY_CNT_W-1:0] words;
-    witness_words = (int'(size_bits) + 127) / 128;
+    witness_words = (int'(size_bits) + 127) >> 7;
     if (witness_words > MR_ENTROPY_MAX) witness_words = MR_ENTROPY_MAX;
     case (opcode)
       OP_KG_MR_ROUND: words = ENTROPY_CNT_W'(witness_words);

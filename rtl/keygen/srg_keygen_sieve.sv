@@ -6,10 +6,10 @@ module srg_keygen_sieve
     input logic clk_i,
     input logic rst_ni,
 
-    input logic        start_i,     // clears every residue and takes e
-    input logic        clear_i,     // scrub at the end of a step
-    input logic [31:0] exponent_i,
-    input logic        half_top_i,  // the prime's top word holds 32 bits
+    input logic      start_i,     // clears every residue and takes e
+    input logic      clear_i,     // scrub at the end of a step
+    input exponent_t exponent_i,
+    input logic      half_top_i,  // the prime's top word holds 32 bits
 
     // p's top two words before those of q, then the candidate, most significant word first
     input  logic       ref_valid_i,
@@ -18,10 +18,10 @@ module srg_keygen_sieve
     output logic       ready_o,
 
     // valid while ready_o is high after the last word
-    output logic        composite_o,
-    output logic [31:0] y_o,          // (candidate - 1) mod e
-    output logic        close_o,      // the top words of p and q are too close
-    output logic        above_o       // q is above p, valid when close_o is low
+    output logic      composite_o,
+    output exponent_t y_o,          // (candidate - 1) mod e
+    output logic      close_o,      // the top words of p and q are too close
+    output logic      above_o       // q is above p, valid when close_o is low
 );
 
   localparam int unsigned Lanes = SMALL_PRIMES;
@@ -101,17 +101,19 @@ module srg_keygen_sieve
 
   // EXPONENT LANE
   // Shift and subtract, two bits a cycle.
-  logic [31:0] exp_q;
-  logic [31:0] exp_residue_q;
-  logic [31:0] exp_next;
+  exponent_t exp_q;
+  exponent_t exp_residue_q;
+  exponent_t exp_next;
 
   always_comb begin
-    logic [32:0] partial;
-    logic [31:0] reduced;
+    logic [EXPONENT_W:0] modulus;
+    logic [EXPONENT_W:0] partial;
+    exponent_t reduced;
+    modulus  = {1'b0, exp_q};
     partial  = {exp_residue_q, bits[1]};
-    reduced  = (partial >= {1'b0, exp_q}) ? 32'(partial - {1'b0, exp_q}) : partial[31:0];
+    reduced  = (partial >= modulus) ? exponent_t'(partial - modulus) : exponent_t'(partial);
     partial  = {reduced, bits[0]};
-    exp_next = (partial >= {1'b0, exp_q}) ? 32'(partial - {1'b0, exp_q}) : partial[31:0];
+    exp_next = (partial >= modulus) ? exponent_t'(partial - modulus) : exponent_t'(partial);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,7 +139,7 @@ module srg_keygen_sieve
   end
 
   // The candidate is odd, so (candidate - 1) mod e is one below its residue, or e - 1 at zero.
-  assign y_o = (exp_residue_q == '0) ? exp_q - 32'd1 : exp_residue_q - 32'd1;
+  assign y_o = (exp_residue_q == '0) ? exp_q - exponent_t'(1) : exp_residue_q - exponent_t'(1);
 
   // TOP WORDS
   // A difference of the top 128 bits of at most 2^28, or of the top 96 bits (32-bit top word) of

@@ -7,7 +7,9 @@ module srg_guard
     parameter type ho_free_t = srg_pkg::ho_free_t,
     parameter type job_end_t = srg_pkg::job_end_t,
     parameter type result_t = srg_pkg::result_t,
-    parameter type out_req_t = srg_pkg::out_req_t
+    parameter type out_req_t = srg_pkg::out_req_t,
+    parameter type out_addr_t = logic [out_addr_w(CFG)-1:0],
+    parameter type ho_addr_t = logic [ho_addr_w(CFG)-1:0]
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,14 +21,14 @@ module srg_guard
     output logic      [CFG.num_cores-1:0][1:0] slot_free_o,
 
     // core result and hand-over ports
-    input  logic       [CFG.num_cores-1:0]      out_wr_i,
-    input  logic       [CFG.num_cores-1:0][6:0] out_addr_i,
-    input  host_word_t [CFG.num_cores-1:0]      out_data_i,
-    input  logic       [CFG.num_cores-1:0]      ho_wr_i,
-    input  logic       [CFG.num_cores-1:0]      ho_rd_i,
-    input  logic       [CFG.num_cores-1:0][5:0] ho_addr_i,
-    input  host_word_t [CFG.num_cores-1:0]      ho_wdata_i,
-    output host_word_t [CFG.num_cores-1:0]      ho_rdata_o,
+    input  logic       [CFG.num_cores-1:0] out_wr_i,
+    input  out_addr_t  [CFG.num_cores-1:0] out_addr_i,
+    input  host_word_t [CFG.num_cores-1:0] out_data_i,
+    input  logic       [CFG.num_cores-1:0] ho_wr_i,
+    input  logic       [CFG.num_cores-1:0] ho_rd_i,
+    input  ho_addr_t   [CFG.num_cores-1:0] ho_addr_i,
+    input  host_word_t [CFG.num_cores-1:0] ho_wdata_i,
+    output host_word_t [CFG.num_cores-1:0] ho_rdata_o,
 
     // hand-over entries
     input  ho_free_t                     ho_free_i,
@@ -275,7 +277,7 @@ module srg_guard
 
     assign read = slot_read_i.valid && 32'(slot_read_core_i) == core;
     assign write = out_wr_i[core] || clear_write[core];
-    assign waddr = out_wr_i[core] ? {core_slot_q[core], out_addr_i[core][SlotAddrW-1:0]}
+    assign waddr = out_wr_i[core] ? {core_slot_q[core], SlotAddrW'(out_addr_i[core])}
                                   : {clear_slot_q[core], clear_word_q[core]};
     assign wdata = out_wr_i[core] ? out_data_i[core] : '0;
 
@@ -377,12 +379,12 @@ module srg_guard
         if (core_handover_q[core] && core_entry_q[core] == core_id_t'(entry)) begin
           if (ho_wr_i[core] && !zeroing) begin
             write = 1'b1;
-            waddr = ho_addr_i[core][EntryAddrW-1:0];
+            waddr = EntryAddrW'(ho_addr_i[core]);
             wdata = ho_wdata_i[core];
           end
           if (ho_rd_i[core]) begin
             read  = 1'b1;
-            raddr = ho_addr_i[core][EntryAddrW-1:0];
+            raddr = EntryAddrW'(ho_addr_i[core]);
           end
         end
       end

@@ -67,7 +67,7 @@ module srg_sched_crt
               second_slot: 1'b0,
               used: '0,
               status: ST_OK,
-              result: '0,
+              result: RESULT_NONE,
               drop: 1'b0
           };
         end

@@ -168,7 +168,7 @@ module srg_sched_done
             has_slot: 1'b0,
             drop: reject_sub_valid_i && !reject_sub_i.last,
             status: ST_ENTROPY,
-            result: '0,
+            result: RESULT_NONE,
             charged: reject_sub_valid_i ? reject_sub_i.carried : '0
         };
       end else if (finish_go) begin
@@ -181,7 +181,7 @@ module srg_sched_done
             has_slot: 1'b0,
             drop: part_reset_i[finish_part_i],
             status: finish_i.status,
-            result: '0,
+            result: RESULT_NONE,
             charged: finish_i.carried
         };
       end else if (complete_go) begin

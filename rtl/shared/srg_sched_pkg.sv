@@ -26,17 +26,17 @@ package srg_sched_pkg;
 
   // one RSA-CRT job, both halves
   typedef struct packed {
-    logic       valid;
-    job_t       job;
-    core_id_t   first_core;
-    leg_e       first;
-    leg_e       second;
-    core_id_t   second_core;
-    logic       second_slot;
-    cost_t      used;
-    status_e    status;
-    logic [7:0] result;
-    logic       drop;
+    logic         valid;
+    job_t         job;
+    core_id_t     first_core;
+    leg_e         first;
+    leg_e         second;
+    core_id_t     second_core;
+    logic         second_slot;
+    cost_t        used;
+    status_e      status;
+    result_code_e result;
+    logic         drop;
   } crt_t;
 
   typedef enum logic [2:0] {

@@ -157,7 +157,7 @@ module srg_sched_sub
         sub_end_o <= '{
             part: finish_record.job.part,
             status: finish_record.status,
-            result: '0,
+            result: RESULT_NONE,
             used: '0,
             aborted: part_reset_i[finish_part_o]
         };
@@ -166,7 +166,7 @@ module srg_sched_sub
         sub_end_o <= '{
             part: part_id_t'(lowest_part(flush_q)),
             status: ST_OK,
-            result: '0,
+            result: RESULT_NONE,
             used: '0,
             aborted: 1'b1
         };

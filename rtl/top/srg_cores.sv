@@ -66,15 +66,18 @@ module srg_cores
 
   localparam int unsigned NumCores = CFG.num_cores;
 
+  typedef logic [out_addr_w(CFG)-1:0] out_addr_t;
+  typedef logic [ho_addr_w(CFG)-1:0] ho_addr_t;
+
   // OUTPUT SLOTS AND HAND-OVER PORTS
-  logic       [NumCores-1:0]      out_wr;
-  logic       [NumCores-1:0][6:0] out_addr;
-  host_word_t [NumCores-1:0]      out_data;
-  logic       [NumCores-1:0]      ho_wr;
-  logic       [NumCores-1:0]      ho_rd;
-  logic       [NumCores-1:0][5:0] ho_addr;
-  host_word_t [NumCores-1:0]      ho_wdata;
-  host_word_t [NumCores-1:0]      ho_rdata;
+  logic       [NumCores-1:0] out_wr;
+  out_addr_t  [NumCores-1:0] out_addr;
+  host_word_t [NumCores-1:0] out_data;
+  logic       [NumCores-1:0] ho_wr;
+  logic       [NumCores-1:0] ho_rd;
+  ho_addr_t   [NumCores-1:0] ho_addr;
+  host_word_t [NumCores-1:0] ho_wdata;
+  host_word_t [NumCores-1:0] ho_rdata;
 
   // GUARD
   srg_guard #(
@@ -83,7 +86,9 @@ module srg_cores
       .ho_free_t (ho_free_t),
       .job_end_t (job_end_t),
       .result_t  (result_t),
-      .out_req_t (out_req_t)
+      .out_req_t (out_req_t),
+      .out_addr_t(out_addr_t),
+      .ho_addr_t (ho_addr_t)
   ) u_guard (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -129,7 +134,9 @@ module srg_cores
         .stage_req_t(stage_req_t),
         .stage_rsp_t(stage_rsp_t),
         .key_req_t  (key_req_t),
-        .key_rsp_t  (key_rsp_t)
+        .key_rsp_t  (key_rsp_t),
+        .out_addr_t (out_addr_t),
+        .ho_addr_t  (ho_addr_t)
     ) u_core (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
