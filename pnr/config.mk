@@ -23,9 +23,17 @@ export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # CORNERS
-export CORNERS           = slow fast
-export HOLD_SLACK_MARGIN = 0.2
-export TNS_END_PERCENT   = 100
+export CORNERS         = slow fast
+export TNS_END_PERCENT = 100
+
+# REPAIR MARGINS
+# Timing repair at the floorplan, after the clock tree and after global routing aims at these
+# margins rather than at zero slack. A path moves by 0.1 to 0.2 ns from one layout to the next and
+# again from global to detailed routing, so setup is repaired to 0.25 ns.
+export SETUP_SLACK_MARGIN = 0.25
+# The previous layout was repaired to 0.2 ns of hold and ended 0.1 ns short at the fast corner
+# after detailed routing, so hold is repaired to 0.3 ns.
+export HOLD_SLACK_MARGIN  = 0.3
 
 # FLOORPLAN
 export CORE_UTILIZATION    ?= 45
