@@ -243,7 +243,9 @@ synth: $(BUILD)/lists/srg_top.elab.f
 # The layout build (one core, two partitions) is synthesized against the same constraints as the
 # default build and taken through the stock flow on IHP SG13G2 to routing. The summary is printed
 # and kept in build/pnr/summary.txt, and the target fails unless every net is routed with no
-# router DRC violation and no negative setup or hold slack at either corner.
+# router DRC violation and no negative setup or hold slack at either corner. The summary also
+# gives the earliest and latest clock sink at each corner and the tree's arrival at the reference
+# pins of the port delays, and the target fails when they are missing.
 PNR_DIR     := $(BUILD)/pnr
 PNR_CFG      = $(call cfg_literal,layout)
 PNR_NETLIST := $(PNR_DIR)/synth/srg_top.v

@@ -47,6 +47,17 @@ def main(path):
             elif float(value) < 0:
                 misses.append(f"{kind} slack at the {corner} corner is {value} ns")
 
+    for corner in CORNERS:
+        for end in ("earliest", "latest"):
+            if not re.search(rf"^clock tree {corner} {end} sink -?\d+\.\d+ ns at \S+$", text, re.M):
+                misses.append(f"no {end} clock sink at the {corner} corner")
+        references = re.findall(rf"^clock tree {corner} reference pin (.*)$", text, re.M)
+        if not references:
+            misses.append(f"no reference pin latency at the {corner} corner")
+        for reference in references:
+            if not re.fullmatch(r"\S+ -?\d+\.\d+ ns, .*", reference):
+                misses.append(f"reference pin {reference} at the {corner} corner")
+
     if misses:
         print("pnr: fails, " + ", ".join(misses), file=sys.stderr)
         return 1

@@ -99,6 +99,67 @@ foreach corner $::env(CORNERS) {
   lappend lines [format "corner %s setup slack %.3f ns, hold slack %.3f ns" $corner $setup $hold]
 }
 
+# CLOCK TREE ENDS
+# The port delays refer to two clock pins of the tree, named in the stage's constraints. Each
+# corner gives the earliest and latest sink and the arrival at every reference pin, so a sink that
+# lands outside the reference pins shows by how much the port checks are off.
+proc sink_latency {pin corner} {
+  set name [get_full_name $pin]
+  set ends [find_timing_paths -to [get_cells -of_objects $pin] -corner $corner -path_delay max \
+    -group_path_count 20]
+  foreach end $ends {
+    set clock_path [$end target_clk_path]
+    if {$clock_path ne "NULL" && $clock_path ne "" && [get_full_name [$clock_path pin]] eq $name} {
+      return [sta::time_sta_ui [$end target_clk_delay]]
+    }
+  }
+  return ""
+}
+
+set stream [open $::env(RESULTS_DIR)/$stage.sdc]
+set sdc_text [read $stream]
+close $stream
+set reference_names {}
+foreach {match braced bare} [regexp -all -inline -- \
+    {-reference_pin \[get_pins (?:\{([^\}]*)\}|([^\s\]]+))\]} $sdc_text] {
+  lappend reference_names [expr {$braced ne "" ? $braced : $bare}]
+}
+set reference_names [lsort -unique $reference_names]
+
+foreach corner $::env(CORNERS) {
+  set latency_file $::env(REPORTS_DIR)/clock_latency_$corner.rpt
+  report_clock_latency -clock clk_i -corner $corner -digits 3 > $latency_file
+  set stream [open $latency_file]
+  set latency_text [read $stream]
+  close $stream
+
+  # The rising edge clocks every register and macro. Its section lists the earliest sink first.
+  set rise_section [lindex [regexp -inline {rise -> rise\n(.*?)\n\s*\n} $latency_text] 1]
+  set sinks [regexp -all -inline -line {^\s*(-?[0-9.]+)\s+network latency (\S+)$} $rise_section]
+  if {[llength $sinks] != 6} {
+    lappend lines "clock tree $corner ends unread in $latency_file"
+    continue
+  }
+  lassign $sinks match earliest earliest_pin match latest latest_pin
+  lappend lines [format "clock tree %s earliest sink %.3f ns at %s" $corner $earliest $earliest_pin]
+  lappend lines [format "clock tree %s latest sink %.3f ns at %s" $corner $latest $latest_pin]
+
+  if {$reference_names eq ""} {
+    lappend lines "clock tree $corner reference pin none in $stage.sdc"
+  }
+  foreach name $reference_names {
+    set pin [get_pins -quiet $name]
+    set latency [expr {$pin eq "" ? "" : [sink_latency $pin $corner]}]
+    if {$latency eq ""} {
+      lappend lines "clock tree $corner reference pin $name unread"
+      continue
+    }
+    lappend lines [format \
+      "clock tree %s reference pin %s %.3f ns, %.3f ns after the earliest sink, %.3f ns before the latest" \
+      $corner $name $latency [expr {$latency - $earliest}] [expr {$latest - $latency}]]
+  }
+}
+
 set stream [open $::env(PNR_SUMMARY) w]
 puts $stream [join $lines "\n"]
 close $stream
@@ -109,11 +170,9 @@ if {[info exists ::env(PNR_NETLIST_OUT)]} {
   write_verilog $::env(PNR_NETLIST_OUT)
 }
 
-# WORST ENDPOINTS AND CLOCK LATENCY
-# They go to the step's log only, for the paths behind a negative slack and for the insertion
-# delay that the port constraints assume.
+# WORST ENDPOINTS
+# They go to the step's log only, for the paths behind a negative slack.
 foreach corner $::env(CORNERS) {
-  report_clock_latency -clock clk_i -corner $corner
   report_checks -path_delay max -corner $corner -group_path_count 10 -format end
   report_checks -path_delay min -corner $corner -group_path_count 10 -format end
 }
