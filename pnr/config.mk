@@ -34,6 +34,10 @@ export SETUP_SLACK_MARGIN = 0.25
 # The previous layout was repaired to 0.2 ns of hold and ended 0.1 ns short at the fast corner
 # after detailed routing, so hold is repaired to 0.3 ns.
 export HOLD_SLACK_MARGIN  = 0.3
+# The flow drops its own margins before detailed routing, so the repair on routed wires reads
+# them under these names.
+export ROUTED_SETUP_MARGIN = $(SETUP_SLACK_MARGIN)
+export ROUTED_HOLD_MARGIN  = $(HOLD_SLACK_MARGIN)
 
 # FLOORPLAN
 export CORE_UTILIZATION    ?= 45

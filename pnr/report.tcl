@@ -69,9 +69,14 @@ lappend lines [format "routed nets %d of %d" $routed_nets $signal_nets]
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set stream [open $drc_file]
-  set violations [regexp -all -line {^\s*violation type} [read $stream]]
+  set drc_text [read $stream]
   close $stream
-  lappend lines "router drc violations $violations"
+  set violations [regexp -all -line {^\s*violation type} $drc_text]
+  if {$violations == 0 && [string trim $drc_text] ne ""} {
+    lappend lines "router drc violations unknown (unread lines in $drc_file)"
+  } else {
+    lappend lines "router drc violations $violations"
+  }
 } else {
   lappend lines "router drc violations unknown (no $drc_file)"
 }
