@@ -44,11 +44,15 @@ synth_top = mkdir -p $(4) && TMPDIR=/tmp SYNTH_STAGES_DIR=$(8) SYNTH_MARGIN=$(SY
   cat $(4)/summary.txt
 
 # $(call pnr_flow,CONFIG,NETLIST,WORKDIR,TARGETS): OpenROAD-flow-scripts on a synthesized netlist,
-# with the router standing in for openroad. The flow's results, reports and logs go to WORKDIR.
+# with laypnr standing in for openroad. The flow's results, reports and logs go to WORKDIR. Two
+# hooks use laypnr's own commands: its estimates follow the extraction rules at every step
+# (set_extraction_rules_file), and repair_routed_timing repairs once more after detailed routing.
 PNR_CORES ?= 2
+ROUTER_HOOKS = LAYER_PARASITICS_FILE=$(abspath tools/router_rc.tcl) \
+  POST_DETAIL_ROUTE_TCL=$(abspath tools/router_post_route.tcl)
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(ROUTER_EXE) \
-  NUM_CORES=$(PNR_CORES) $(4)
+  $(ROUTER_HOOKS) NUM_CORES=$(PNR_CORES) $(4)
 
 # $(call equiv_top,WORKDIR,TOP,FILELIST,CFG,SYNTH_NETLIST,ROUTED_NETLIST,STAGES,MACRO_MODELS): a
 # routed netlist of the whole top against its RTL in two proofs, with the macros compared at their
