@@ -49,8 +49,10 @@ def main(path):
 
     for corner in CORNERS:
         for end in ("earliest", "latest"):
-            if not re.search(rf"^clock tree {corner} {end} sink -?\d+\.\d+ ns at \S+$", text, re.M):
-                misses.append(f"no {end} clock sink at the {corner} corner")
+            for sink in ("sink", "register"):
+                line = rf"^clock tree {corner} {end} {sink} -?\d+\.\d+ ns at \S+$"
+                if not re.search(line, text, re.M):
+                    misses.append(f"no {end} clock {sink} at the {corner} corner")
         references = re.findall(rf"^clock tree {corner} reference pin (.*)$", text, re.M)
         if not references:
             misses.append(f"no reference pin latency at the {corner} corner")

@@ -106,8 +106,8 @@ foreach corner $::env(CORNERS) {
 
 # CLOCK TREE ENDS
 # The port delays refer to two clock pins of the tree, named in the stage's constraints. Each
-# corner gives the earliest and latest sink and the arrival at every reference pin, so a sink that
-# lands outside the reference pins shows by how much the port checks are off.
+# corner gives the earliest and latest sink and register and the arrival at every reference pin,
+# so a sink that lands outside the reference pins shows by how much the port checks are off.
 proc sink_latency {pin corner} {
   set name [get_full_name $pin]
   set ends [find_timing_paths -to [get_cells -of_objects $pin] -corner $corner -path_delay max \
@@ -131,37 +131,77 @@ foreach {match braced bare} [regexp -all -inline -- \
 }
 set reference_names [lsort -unique $reference_names]
 
-foreach corner $::env(CORNERS) {
-  set latency_file $::env(REPORTS_DIR)/clock_latency_$corner.rpt
+# Returns the earliest and latest sink of the rising edge at a corner, each as latency and pin.
+proc tree_ends {corner latency_file} {
   report_clock_latency -clock clk_i -corner $corner -digits 3 > $latency_file
   set stream [open $latency_file]
   set latency_text [read $stream]
   close $stream
-
-  # The rising edge clocks every register and macro. Its section lists the earliest sink first.
   set rise_section [lindex [regexp -inline {rise -> rise\n(.*?)\n\s*\n} $latency_text] 1]
   set sinks [regexp -all -inline -line {^\s*(-?[0-9.]+)\s+network latency (\S+)$} $rise_section]
   if {[llength $sinks] != 6} {
-    lappend lines "clock tree $corner ends unread in $latency_file"
-    continue
+    return {}
   }
   lassign $sinks match earliest earliest_pin match latest latest_pin
+  return [list $earliest $earliest_pin $latest $latest_pin]
+}
+
+foreach corner $::env(CORNERS) {
+  set sink_ends($corner) [tree_ends $corner $::env(REPORTS_DIR)/clock_latency_$corner.rpt]
+  foreach name $reference_names {
+    set pin [get_pins -quiet $name]
+    set reference_latency($corner,$name) [expr {$pin eq "" ? "" : [sink_latency $pin $corner]}]
+  }
+}
+
+# Macros of a core can be clocked far ahead of every register, and the bus registers that the
+# reference pins stand for are registers, so the registers' own ends are found with the macros'
+# clock pins left out.
+set macro_clocks {}
+foreach cell [get_cells -hierarchical *] {
+  set inst [sta::sta_to_db_inst $cell]
+  if {$inst ne "NULL" && [[$inst getMaster] isBlock]} {
+    lappend macro_clocks {*}[get_pins -of_objects $cell -filter "is_register_clock == 1"]
+  }
+}
+if {$macro_clocks ne ""} {
+  set_disable_timing $macro_clocks
+}
+foreach corner $::env(CORNERS) {
+  set register_ends($corner) \
+    [tree_ends $corner $::env(REPORTS_DIR)/clock_latency_registers_$corner.rpt]
+}
+if {$macro_clocks ne ""} {
+  unset_disable_timing $macro_clocks
+}
+
+foreach corner $::env(CORNERS) {
+  if {$sink_ends($corner) eq "" || $register_ends($corner) eq ""} {
+    lappend lines "clock tree $corner ends unread in $::env(REPORTS_DIR)"
+    continue
+  }
+  lassign $sink_ends($corner) earliest earliest_pin latest latest_pin
+  lassign $register_ends($corner) first_register first_register_pin last_register last_register_pin
   lappend lines [format "clock tree %s earliest sink %.3f ns at %s" $corner $earliest $earliest_pin]
   lappend lines [format "clock tree %s latest sink %.3f ns at %s" $corner $latest $latest_pin]
+  lappend lines [format "clock tree %s earliest register %.3f ns at %s" $corner $first_register \
+    $first_register_pin]
+  lappend lines [format "clock tree %s latest register %.3f ns at %s" $corner $last_register \
+    $last_register_pin]
 
   if {$reference_names eq ""} {
     lappend lines "clock tree $corner reference pin none in $stage.sdc"
   }
   foreach name $reference_names {
-    set pin [get_pins -quiet $name]
-    set latency [expr {$pin eq "" ? "" : [sink_latency $pin $corner]}]
+    set latency $reference_latency($corner,$name)
     if {$latency eq ""} {
       lappend lines "clock tree $corner reference pin $name unread"
       continue
     }
-    lappend lines [format \
-      "clock tree %s reference pin %s %.3f ns, %.3f ns after the earliest sink, %.3f ns before the latest" \
-      $corner $name $latency [expr {$latency - $earliest}] [expr {$latest - $latency}]]
+    lappend lines [format "clock tree %s reference pin %s %.3f ns, %s" $corner $name $latency \
+      [format "%.3f ns after the earliest sink, %.3f ns after the earliest register, %.3f ns %s" \
+        [expr {$latency - $earliest}] [expr {$latency - $first_register}] \
+        [expr {$latest - $latency}] "before the latest sink"]]
   }
 }
 
