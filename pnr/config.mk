@@ -31,8 +31,8 @@ export TNS_END_PERCENT = 100
 # margins rather than at zero slack. A path moves by 0.1 to 0.2 ns from one layout to the next and
 # again from global to detailed routing, so setup is repaired to 0.25 ns.
 export SETUP_SLACK_MARGIN = 0.25
-# The previous layout was repaired to 0.2 ns of hold and ended 0.1 ns short at the fast corner
-# after detailed routing, so hold is repaired to 0.3 ns.
+# A layout repaired to 0.2 ns of hold ended at -0.1 ns at the fast corner after detailed routing,
+# so hold is repaired to 0.3 ns.
 export HOLD_SLACK_MARGIN  = 0.3
 # The flow drops its own margins before detailed routing, so the repair on routed wires reads
 # them under these names.
