@@ -69,9 +69,14 @@ lappend lines [format "routed nets %d of %d" $routed_nets $signal_nets]
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set stream [open $drc_file]
-  set violations [regexp -all -line {^\s*violation type} [read $stream]]
+  set drc_text [read $stream]
   close $stream
-  lappend lines "router drc violations $violations"
+  set violations [regexp -all -line {^\s*violation type} $drc_text]
+  if {$violations == 0 && [string trim $drc_text] ne ""} {
+    lappend lines "router drc violations unknown (unread lines in $drc_file)"
+  } else {
+    lappend lines "router drc violations $violations"
+  }
 } else {
   lappend lines "router drc violations unknown (no $drc_file)"
 }
@@ -99,6 +104,107 @@ foreach corner $::env(CORNERS) {
   lappend lines [format "corner %s setup slack %.3f ns, hold slack %.3f ns" $corner $setup $hold]
 }
 
+# CLOCK TREE ENDS
+# The port delays refer to two clock pins of the tree, named in the stage's constraints. Each
+# corner gives the earliest and latest sink and register and the arrival at every reference pin,
+# so a sink that lands outside the reference pins shows by how much the port checks are off.
+proc sink_latency {pin corner} {
+  set name [get_full_name $pin]
+  set ends [find_timing_paths -to [get_cells -of_objects $pin] -corner $corner -path_delay max \
+    -group_path_count 20]
+  foreach end $ends {
+    set clock_path [$end target_clk_path]
+    if {$clock_path ne "NULL" && $clock_path ne "" && [get_full_name [$clock_path pin]] eq $name} {
+      return [sta::time_sta_ui [$end target_clk_delay]]
+    }
+  }
+  return ""
+}
+
+set stream [open $::env(RESULTS_DIR)/$stage.sdc]
+set sdc_text [read $stream]
+close $stream
+set reference_names {}
+foreach {match braced bare} [regexp -all -inline -- \
+    {-reference_pin \[get_pins (?:\{([^\}]*)\}|([^\s\]]+))\]} $sdc_text] {
+  lappend reference_names [expr {$braced ne "" ? $braced : $bare}]
+}
+set reference_names [lsort -unique $reference_names]
+
+# Returns the earliest and latest sink of the rising edge at a corner, each as latency and pin.
+proc tree_ends {corner latency_file} {
+  report_clock_latency -clock clk_i -corner $corner -digits 3 > $latency_file
+  set stream [open $latency_file]
+  set latency_text [read $stream]
+  close $stream
+  set rise_section [lindex [regexp -inline {rise -> rise\n(.*?)\n\s*\n} $latency_text] 1]
+  set sinks [regexp -all -inline -line {^\s*(-?[0-9.]+)\s+network latency (\S+)$} $rise_section]
+  if {[llength $sinks] != 6} {
+    return {}
+  }
+  lassign $sinks match earliest earliest_pin match latest latest_pin
+  return [list $earliest $earliest_pin $latest $latest_pin]
+}
+
+foreach corner $::env(CORNERS) {
+  set sink_ends($corner) [tree_ends $corner $::env(REPORTS_DIR)/clock_latency_$corner.rpt]
+  foreach name $reference_names {
+    set pin [get_pins -quiet $name]
+    set reference_latency($corner,$name) [expr {$pin eq "" ? "" : [sink_latency $pin $corner]}]
+  }
+}
+
+# Macros of a core can be clocked far ahead of every register, and the bus registers that the
+# reference pins stand for are registers, so the registers' own ends are found with the macros'
+# clock pins left out.
+set macro_clocks {}
+foreach cell [get_cells -hierarchical *] {
+  set inst [sta::sta_to_db_inst $cell]
+  if {$inst ne "NULL" && [[$inst getMaster] isBlock]} {
+    lappend macro_clocks {*}[get_pins -of_objects $cell -filter "is_register_clock == 1"]
+  }
+}
+if {$macro_clocks ne ""} {
+  set_disable_timing $macro_clocks
+}
+foreach corner $::env(CORNERS) {
+  set register_ends($corner) \
+    [tree_ends $corner $::env(REPORTS_DIR)/clock_latency_registers_$corner.rpt]
+}
+if {$macro_clocks ne ""} {
+  unset_disable_timing $macro_clocks
+}
+
+foreach corner $::env(CORNERS) {
+  if {$sink_ends($corner) eq "" || $register_ends($corner) eq ""} {
+    lappend lines "clock tree $corner ends unread in $::env(REPORTS_DIR)"
+    continue
+  }
+  lassign $sink_ends($corner) earliest earliest_pin latest latest_pin
+  lassign $register_ends($corner) first_register first_register_pin last_register last_register_pin
+  lappend lines [format "clock tree %s earliest sink %.3f ns at %s" $corner $earliest $earliest_pin]
+  lappend lines [format "clock tree %s latest sink %.3f ns at %s" $corner $latest $latest_pin]
+  lappend lines [format "clock tree %s earliest register %.3f ns at %s" $corner $first_register \
+    $first_register_pin]
+  lappend lines [format "clock tree %s latest register %.3f ns at %s" $corner $last_register \
+    $last_register_pin]
+
+  if {$reference_names eq ""} {
+    lappend lines "clock tree $corner reference pin none in $stage.sdc"
+  }
+  foreach name $reference_names {
+    set latency $reference_latency($corner,$name)
+    if {$latency eq ""} {
+      lappend lines "clock tree $corner reference pin $name unread"
+      continue
+    }
+    lappend lines [format "clock tree %s reference pin %s %.3f ns, %s" $corner $name $latency \
+      [format "%.3f ns after the earliest sink, %.3f ns after the earliest register, %.3f ns %s" \
+        [expr {$latency - $earliest}] [expr {$latency - $first_register}] \
+        [expr {$latest - $latency}] "before the latest sink"]]
+  }
+}
+
 set stream [open $::env(PNR_SUMMARY) w]
 puts $stream [join $lines "\n"]
 close $stream
@@ -109,11 +215,9 @@ if {[info exists ::env(PNR_NETLIST_OUT)]} {
   write_verilog $::env(PNR_NETLIST_OUT)
 }
 
-# WORST ENDPOINTS AND CLOCK LATENCY
-# They go to the step's log only, for the paths behind a negative slack and for the insertion
-# delay that the port constraints assume.
+# WORST ENDPOINTS
+# They go to the step's log only, for the paths behind a negative slack.
 foreach corner $::env(CORNERS) {
-  report_clock_latency -clock clk_i -corner $corner
   report_checks -path_delay max -corner $corner -group_path_count 10 -format end
   report_checks -path_delay min -corner $corner -group_path_count 10 -format end
 }
