@@ -221,26 +221,76 @@ module srg_regs
   part_id_t                                        change_old_q;
 
   // APB
-  // Read data and the error answer are taken in the setup phase, where APB already holds the
-  // address and write data, so every access completes in its first access cycle. The key-owner
-  // table is the exception: its slot is registered in the setup phase and the table is read in
-  // the access phase, by reads and by the owner write's check, because its multiplexer does not
-  // fit behind the address decode.
+  // Every access completes in its first access cycle. The address is decoded and registered in the
+  // setup phase, where only the registers that the hardware changes are read, because the address
+  // arrives late in that cycle. Settings and the kept high halves of the counters change only
+  // through this port and never between a read's two phases, so they are read in the access phase
+  // from the registered decode, as is the key-owner table.
   decode_t                                         address_decode;
+  decode_t                                         decode_q;  // this transfer, from its setup phase
+  logic                                            setup;
   word_t                                           read_q;
   logic                                            error_q;
   logic                                            access;
   logic                                            write_access;
   logic                                            write_error;
   word_t                                           current;
-  word_t                                           merged;
+  logic       [   QUANTUM_W-1:0]                   merged;  // wide enough for every rule
+  word_t                                           written;
 
   assign address_decode = decode({paddr_i[APB_ADDR_W-1:2], 2'b00});
+  assign setup = psel_i && !penable_i;
   assign pready_o = rst_ni;
   assign access = psel_i && penable_i && rst_ni;
   assign write_access = access && pwrite_i;
 
-  // READ VALUES
+  // SETUP-PHASE READ VALUES
+  word_t live_value;
+
+  always_comb begin
+    automatic int unsigned index = int'(address_decode.index);
+    live_value = '0;
+    unique case (address_decode.kind)
+      R_STATUS: begin
+        live_value[0] = |cause_q;
+        live_value[1] = entropy_fail_i;
+        live_value[2] = change_q;
+        live_value[8+:PARTS] = reset_q;
+        live_value[16+:PARTS] = halt_o;
+      end
+      R_ALARM_CAUSE: live_value[ALARM_CAUSES-1:0] = cause_q;
+      R_ENTROPY_STATUS: live_value[0] = entropy_fail_i;
+      R_PART_RESET: live_value[PARTS-1:0] = reset_q;
+      R_PART_RESET_DONE: live_value[PARTS-1:0] = reset_done_q;
+      R_ALARM_PART: live_value[PARTS*ALARM_CAUSES-1:0] = part_cause_q;
+      R_CHARGE: begin
+        for (int p = 0; p < PARTS; p++) begin
+          if (index == p) begin
+            unique case (address_decode.field)
+              BUSY_LO: live_value = busy_i[p][31:0];
+              CHARGED_LO: live_value = charged_i[p][31:0];
+              default: live_value = '0;
+            endcase
+          end
+        end
+      end
+      default: live_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_q <= '0;
+      read_q   <= '0;
+      error_q  <= 1'b0;
+    end else if (setup) begin
+      decode_q <= address_decode;
+      read_q   <= live_value;
+      error_q  <= pwrite_i ? write_error : (address_decode.kind == R_NONE);
+    end
+  end
+
+  // ACCESS-PHASE READ VALUES
   function automatic word_t window_word(window_t window, logic [1:0] field);
     word_t value = '0;
     unique case (field)
@@ -256,113 +306,73 @@ module srg_regs
     return value;
   endfunction
 
-  word_t register_value;
+  word_t held_value;
 
   always_comb begin
-    automatic int unsigned index = int'(address_decode.index);
-    register_value = '0;
-    unique case (address_decode.kind)
-      R_ID: register_value = SRG_ID_VALUE;
+    automatic int unsigned index = int'(decode_q.index);
+    held_value = '0;
+    unique case (decode_q.kind)
+      R_ID: held_value = SRG_ID_VALUE;
       R_BUILD: begin
-        register_value[3:0]   = 4'(CFG.num_cores);
-        register_value[7:4]   = 4'(CFG.num_pe);
-        register_value[11:8]  = 4'(CFG.num_partitions);
-        register_value[15:12] = 4'(CFG.max_operand_bits / 1024);
+        held_value[3:0]   = 4'(CFG.num_cores);
+        held_value[7:4]   = 4'(CFG.num_pe);
+        held_value[11:8]  = 4'(CFG.num_partitions);
+        held_value[15:12] = 4'(CFG.max_operand_bits / 1024);
       end
-      R_CTRL: register_value[0] = halt_on_alarm_q;
-      R_STATUS: begin
-        register_value[0] = |cause_q;
-        register_value[1] = entropy_fail_i;
-        register_value[2] = change_q;
-        register_value[8+:PARTS] = reset_q;
-        register_value[16+:PARTS] = halt_o;
-      end
-      R_ALARM_CAUSE: register_value[ALARM_CAUSES-1:0] = cause_q;
-      R_ENTROPY_STATUS: register_value[0] = entropy_fail_i;
-      R_PART_RESET: register_value[PARTS-1:0] = reset_q;
-      R_PART_RESET_DONE: register_value[PARTS-1:0] = reset_done_q;
-      R_BASE_QUANTUM: register_value[QUANTUM_W-1:0] = quantum_q;
-      R_ALARM_PART: register_value[PARTS*ALARM_CAUSES-1:0] = part_cause_q;
+      R_CTRL: held_value[0] = halt_on_alarm_q;
+      R_BASE_QUANTUM: held_value[QUANTUM_W-1:0] = quantum_q;
       R_WEIGHT, R_QUOTA, R_WINDOW, R_CHARGE: begin
         for (int p = 0; p < PARTS; p++) begin
           if (index == p) begin
-            if (address_decode.kind == R_CHARGE) begin
-              unique case (address_decode.field)
-                BUSY_LO: register_value = busy_i[p][31:0];
-                BUSY_HI: register_value[COST_W-33:0] = busy_high_q[p];
-                CHARGED_LO: register_value = charged_i[p][31:0];
-                CHARGED_HI: register_value[COST_W-33:0] = charged_high_q[p];
-                default: register_value = '0;
+            if (decode_q.kind == R_CHARGE) begin
+              unique case (decode_q.field)
+                BUSY_HI: held_value[COST_W-33:0] = busy_high_q[p];
+                CHARGED_HI: held_value[COST_W-33:0] = charged_high_q[p];
+                default: held_value = '0;
               endcase
-            end else if (address_decode.kind == R_WEIGHT) begin
-              register_value[WEIGHT_W-1:0] = weight_q[p];
-            end else if (address_decode.kind == R_QUOTA) begin
-              register_value[QUOTA_W-1:0] = quota_q[p];
+            end else if (decode_q.kind == R_WEIGHT) begin
+              held_value[WEIGHT_W-1:0] = weight_q[p];
+            end else if (decode_q.kind == R_QUOTA) begin
+              held_value[QUOTA_W-1:0] = quota_q[p];
             end else begin
-              register_value =
-                  window_word(window_q[p][address_decode.window], address_decode.field);
+              held_value = window_word(window_q[p][decode_q.window], decode_q.field);
             end
           end
         end
       end
-      default: register_value = '0;
+      default: held_value = '0;
     endcase
   end
 
-  // KEY-OWNER ACCESS
-  logic     owner_read_q;
-  slot_id_t owner_slot_q;
-  word_t    owner_value;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_read_q <= 1'b0;
-      owner_slot_q <= '0;
-    end else if (psel_i && !penable_i) begin
-      owner_read_q <= !pwrite_i && address_decode.kind == R_KEY_OWNER;
-      owner_slot_q <= address_decode.index;
-    end
-  end
+  // KEY-OWNER READ
+  word_t owner_value;
 
   always_comb begin
-    automatic int unsigned slot = int'(owner_slot_q);
+    automatic int unsigned slot = int'(decode_q.index);
     owner_value = '0;
-    if (owner_read_q) begin
+    if (decode_q.kind == R_KEY_OWNER) begin
       owner_value[PART_ID_W-1:0] = owner_q[slot].owner;
       owner_value[OWNER_ASSIGNED] = owner_q[slot].assigned;
       owner_value[OWNER_VALID] = key_valid_i[slot];
-      owner_value[OWNER_BUSY] = change_q && change_slot_q == owner_slot_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q  <= '0;
-      error_q <= 1'b0;
-    end else if (psel_i && !penable_i) begin
-      read_q  <= register_value;
-      error_q <= pwrite_i ? write_error : (address_decode.kind == R_NONE);
+      owner_value[OWNER_BUSY] = change_q && change_slot_q == decode_q.index;
     end
   end
 
   // WRITE CHECKS
-  // Only the registers that keep written bits are merged under the strobes. Their own, shorter
-  // read mux keeps the counters and status words off the path from the address to error_q.
+  // Only the registers with a value rule are merged under the strobes in the setup phase. The
+  // written value itself is merged in the access phase.
   always_comb begin
     automatic int unsigned index = int'(address_decode.index);
     current = '0;
     unique case (address_decode.kind)
-      R_CTRL: current[0] = halt_on_alarm_q;
       R_BASE_QUANTUM: current[QUANTUM_W-1:0] = quantum_q;
-      R_WEIGHT, R_QUOTA, R_WINDOW: begin
+      R_WEIGHT, R_QUOTA: begin
         for (int p = 0; p < PARTS; p++) begin
           if (index == p) begin
             if (address_decode.kind == R_WEIGHT) begin
               current[WEIGHT_W-1:0] = weight_q[p];
-            end else if (address_decode.kind == R_QUOTA) begin
-              current[QUOTA_W-1:0] = quota_q[p];
             end else begin
-              current = window_word(window_q[p][address_decode.window], address_decode.field);
+              current[QUOTA_W-1:0] = quota_q[p];
             end
           end
         end
@@ -371,7 +381,7 @@ module srg_regs
     endcase
   end
 
-  assign merged = merge(current, pwdata_i, pstrb_i);
+  assign merged = QUANTUM_W'(merge(current, pwdata_i, pstrb_i));
 
   always_comb begin
     write_error = 1'b0;
@@ -388,7 +398,7 @@ module srg_regs
     endcase
   end
 
-  assign prdata_o  = (access && !pwrite_i) ? (read_q | owner_value) : '0;
+  assign prdata_o  = (access && !pwrite_i) ? (read_q | held_value | owner_value) : '0;
   assign pslverr_o = access && error_q;
 
   logic  write_ok;
@@ -401,18 +411,7 @@ module srg_regs
   assign bits = merge('0, pwdata_i, pstrb_i);
 
   // SETTINGS
-  // The merged value is taken in the setup phase to keep the read mux of the written register off
-  // the write path. These registers change only in an access phase, so the value still holds at
-  // the access.
-  word_t merged_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merged_q <= '0;
-    end else if (psel_i && !penable_i) begin
-      merged_q <= merged;
-    end
-  end
+  assign written = merge(held_value, pwdata_i, pstrb_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -422,32 +421,29 @@ module srg_regs
       quota_q <= {PARTS{QUOTA_MAX}};
       window_q <= '0;
     end else if (write_ok) begin
-      unique case (address_decode.kind)
-        R_CTRL: halt_on_alarm_q <= merged_q[0];
-        R_BASE_QUANTUM: quantum_q <= merged_q[QUANTUM_W-1:0];
-        R_WEIGHT: weight_q[address_decode.index[PART_ID_W-1:0]] <= merged_q[WEIGHT_W-1:0];
-        R_QUOTA: quota_q[address_decode.index[PART_ID_W-1:0]] <= merged_q[QUOTA_W-1:0];
+      unique case (decode_q.kind)
+        R_CTRL: halt_on_alarm_q <= written[0];
+        R_BASE_QUANTUM: quantum_q <= written[QUANTUM_W-1:0];
+        R_WEIGHT: weight_q[decode_q.index[PART_ID_W-1:0]] <= written[WEIGHT_W-1:0];
+        R_QUOTA: quota_q[decode_q.index[PART_ID_W-1:0]] <= written[QUOTA_W-1:0];
         R_WINDOW: begin
-          unique case (address_decode.field)
+          unique case (decode_q.field)
             2'd0: begin
-              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].base[31:0]
-                  <= merged_q;
+              window_q[decode_q.index[PART_ID_W-1:0]][decode_q.window].base[31:0] <= written;
             end
             2'd1: begin
-              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window]
-                  .base[AXI_ADDR_W-1:32] <= merged_q[AXI_ADDR_W-33:0];
+              window_q[decode_q.index[PART_ID_W-1:0]][decode_q.window]
+                  .base[AXI_ADDR_W-1:32] <= written[AXI_ADDR_W-33:0];
             end
             2'd2: begin
-              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].limit[31:0]
-                  <= merged_q;
+              window_q[decode_q.index[PART_ID_W-1:0]][decode_q.window].limit[31:0] <= written;
             end
             default: begin
-              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window]
-                  .limit[AXI_ADDR_W-1:32] <= merged_q[AXI_ADDR_W-33:0];
-              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].read
-                  <= merged_q[WINDOW_READ];
-              window_q[address_decode.index[PART_ID_W-1:0]][address_decode.window].write
-                  <= merged_q[WINDOW_WRITE];
+              window_q[decode_q.index[PART_ID_W-1:0]][decode_q.window]
+                  .limit[AXI_ADDR_W-1:32] <= written[AXI_ADDR_W-33:0];
+              window_q[decode_q.index[PART_ID_W-1:0]][decode_q.window].read <= written[WINDOW_READ];
+              window_q[decode_q.index[PART_ID_W-1:0]][decode_q.window].write
+                  <= written[WINDOW_WRITE];
             end
           endcase
         end
@@ -470,7 +466,7 @@ module srg_regs
     if (!rst_ni) begin
       entropy_clear_q <= 1'b0;
     end else begin
-      entropy_clear_q <= write_ok && address_decode.kind == R_ENTROPY_CLEAR && bits[0];
+      entropy_clear_q <= write_ok && decode_q.kind == R_ENTROPY_CLEAR && bits[0];
     end
   end
 
@@ -479,7 +475,7 @@ module srg_regs
   // CHARGE COUNTERS
   // The clear leaves unregistered so that a read in the very next transfer returns zero. A low-half
   // read keeps the high half of the same count for the high-half read that follows.
-  assign charge_clear_o = (write_ok && address_decode.kind == R_CHARGE_CLEAR) ? bits[PARTS-1:0] : '0;
+  assign charge_clear_o  = (write_ok && decode_q.kind == R_CHARGE_CLEAR) ? bits[PARTS-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -509,11 +505,11 @@ module srg_regs
   always_comb begin
     clear_cause = '0;
     clear_part_cause = '0;
-    if (write_ok && address_decode.kind == R_ALARM_CLEAR) begin
+    if (write_ok && decode_q.kind == R_ALARM_CLEAR) begin
       clear_cause = bits[ALARM_CAUSES-1:0];
       clear_part_cause = {PARTS{bits[ALARM_CAUSES-1:0]}};
     end
-    if (write_ok && address_decode.kind == R_ALARM_PART) begin
+    if (write_ok && decode_q.kind == R_ALARM_PART) begin
       clear_part_cause = bits[PARTS*ALARM_CAUSES-1:0];
     end
     for (int c = 0; c < ALARM_CAUSES; c++) begin
@@ -547,7 +543,7 @@ module srg_regs
     logic [1:0] settle_q;
     logic start;
 
-    assign start = write_ok && address_decode.kind == R_PART_RESET && bits[p];
+    assign start = write_ok && decode_q.kind == R_PART_RESET && bits[p];
     assign page_clear[p] = reset_q[p] && settle_q == RESET_SETTLE && part_idle_i[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,7 +563,7 @@ module srg_regs
           if (reset_q[p] && settle_q != RESET_SETTLE) begin
             settle_q <= settle_q + 1'b1;
           end
-          if (write_ok && address_decode.kind == R_PART_RESET_DONE && bits[p]) begin
+          if (write_ok && decode_q.kind == R_PART_RESET_DONE && bits[p]) begin
             reset_done_q[p] <= 1'b0;
           end
         end
@@ -584,14 +580,14 @@ module srg_regs
   key_owner_t owner_written;
   key_owner_t owner_now;
 
-  assign owner_write = write_ok && address_decode.kind == R_KEY_OWNER && pstrb_i[0];
+  assign owner_write = write_ok && decode_q.kind == R_KEY_OWNER && pstrb_i[0];
   assign owner_written.assigned = pwdata_i[OWNER_ASSIGNED];
   assign owner_written.owner = pwdata_i[PART_ID_W-1:0];
 
   // The addressed owner is read in the access phase from the slot registered in the setup phase,
   // to keep the 512-way mux off the path from the address. No owner changes between the two
   // phases, because a change in flight refuses owner writes.
-  assign owner_now = owner_q[owner_slot_q];
+  assign owner_now = owner_q[decode_q.index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,12 +601,12 @@ module srg_regs
       if (owner_write) begin
         if (!owner_now.assigned) begin
           if (owner_written.assigned) begin
-            owner_q[address_decode.index] <= owner_written;
+            owner_q[decode_q.index] <= owner_written;
           end
         end else if (!owner_written.assigned || owner_written.owner != owner_now.owner) begin
           change_q <= 1'b1;
           change_request_q <= 1'b1;
-          change_slot_q <= address_decode.index;
+          change_slot_q <= decode_q.index;
           change_owner_q <= owner_written;
           change_old_q <= owner_now.owner;
         end
@@ -693,10 +689,20 @@ module srg_regs
   ) && $stable(
       pwrite_i
   ));
+  a_held_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> $stable(
+      {halt_on_alarm_q, quantum_q, weight_q, quota_q, window_q}
+  ));
+  a_high_half_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    setup && !(address_decode.kind == R_CHARGE && !address_decode.field[0]) |=> $stable(
+      {busy_high_q, charged_high_q}
+  ));
   // An access phase left over from reset has no setup phase, so only real transfers are checked.
   a_apb_zero_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i && $past(psel_i && !penable_i) |-> pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i && $past(
+      psel_i && !penable_i
+  ) |-> pready_o);
   a_owner_change_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     change_q && !owner_zero_rsp_i.done |=> $stable(
