@@ -226,6 +226,7 @@ module srg_regs
   // arrives late in that cycle. Settings and the kept high halves of the counters change only
   // through this port and never between a read's two phases, so they are read in the access phase
   // from the registered decode, as is the key-owner table.
+  apb_addr_t                                       aligned_address;
   decode_t                                         address_decode;
   decode_t                                         decode_q;  // this transfer, from its setup phase
   logic                                            setup;
@@ -238,44 +239,53 @@ module srg_regs
   logic       [   QUANTUM_W-1:0]                   merged;  // wide enough for every rule
   word_t                                           written;
 
-  assign address_decode = decode({paddr_i[APB_ADDR_W-1:2], 2'b00});
+  assign aligned_address = {paddr_i[APB_ADDR_W-1:2], 2'b00};
+  assign address_decode = decode(aligned_address);
   assign setup = psel_i && !penable_i;
   assign pready_o = rst_ni;
   assign access = psel_i && penable_i && rst_ni;
   assign write_access = access && pwrite_i;
 
   // SETUP-PHASE READ VALUES
-  word_t live_value;
+  // These registers are matched on the address bits themselves rather than through the decode's
+  // priority chain. Their addresses are single words or one aligned block, so at most one match
+  // is high and the value is an OR of the matched words.
+  logic              in_charge_block;
+  logic  [PARTS-1:0] busy_low_match;
+  logic  [PARTS-1:0] charged_low_match;
+  word_t             status_word;
+  word_t             live_value;
+
+  assign in_charge_block = aligned_address[APB_ADDR_W-1:7] == REG_CHARGE_BASE[APB_ADDR_W-1:7];
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_low_match
+    assign busy_low_match[p] = in_charge_block && aligned_address[6:4] == 3'(p) &&
+        aligned_address[3:2] == BUSY_LO;
+    assign charged_low_match[p] = in_charge_block && aligned_address[6:4] == 3'(p) &&
+        aligned_address[3:2] == CHARGED_LO;
+  end
 
   always_comb begin
-    automatic int unsigned index = int'(address_decode.index);
+    status_word = '0;
+    status_word[0] = |cause_q;
+    status_word[1] = entropy_fail_i;
+    status_word[2] = change_q;
+    status_word[8+:PARTS] = reset_q;
+    status_word[16+:PARTS] = halt_o;
+  end
+
+  always_comb begin
     live_value = '0;
-    unique case (address_decode.kind)
-      R_STATUS: begin
-        live_value[0] = |cause_q;
-        live_value[1] = entropy_fail_i;
-        live_value[2] = change_q;
-        live_value[8+:PARTS] = reset_q;
-        live_value[16+:PARTS] = halt_o;
-      end
-      R_ALARM_CAUSE: live_value[ALARM_CAUSES-1:0] = cause_q;
-      R_ENTROPY_STATUS: live_value[0] = entropy_fail_i;
-      R_PART_RESET: live_value[PARTS-1:0] = reset_q;
-      R_PART_RESET_DONE: live_value[PARTS-1:0] = reset_done_q;
-      R_ALARM_PART: live_value[PARTS*ALARM_CAUSES-1:0] = part_cause_q;
-      R_CHARGE: begin
-        for (int p = 0; p < PARTS; p++) begin
-          if (index == p) begin
-            unique case (address_decode.field)
-              BUSY_LO: live_value = busy_i[p][31:0];
-              CHARGED_LO: live_value = charged_i[p][31:0];
-              default: live_value = '0;
-            endcase
-          end
-        end
-      end
-      default: live_value = '0;
-    endcase
+    if (aligned_address == REG_STATUS) live_value |= status_word;
+    if (aligned_address == REG_ALARM_CAUSE) live_value |= word_t'(cause_q);
+    if (aligned_address == REG_ENTROPY_STATUS) live_value |= word_t'(entropy_fail_i);
+    if (aligned_address == REG_PART_RESET) live_value |= word_t'(reset_q);
+    if (aligned_address == REG_PART_RESET_DONE) live_value |= word_t'(reset_done_q);
+    if (aligned_address == REG_ALARM_PART) live_value |= word_t'(part_cause_q);
+    for (int p = 0; p < PARTS; p++) begin
+      if (busy_low_match[p]) live_value |= busy_i[p][31:0];
+      if (charged_low_match[p]) live_value |= charged_i[p][31:0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -482,14 +492,12 @@ module srg_regs
       busy_high_q <= '0;
       charged_high_q <= '0;
     end else begin
-      if (psel_i && !penable_i && !pwrite_i && address_decode.kind == R_CHARGE) begin
-        if (address_decode.field == BUSY_LO) begin
-          busy_high_q[address_decode.index[PART_ID_W-1:0]] <=
-              busy_i[address_decode.index[PART_ID_W-1:0]][COST_W-1:32];
+      for (int p = 0; p < PARTS; p++) begin
+        if (setup && !pwrite_i && busy_low_match[p]) begin
+          busy_high_q[p] <= busy_i[p][COST_W-1:32];
         end
-        if (address_decode.field == CHARGED_LO) begin
-          charged_high_q[address_decode.index[PART_ID_W-1:0]] <=
-              charged_i[address_decode.index[PART_ID_W-1:0]][COST_W-1:32];
+        if (setup && !pwrite_i && charged_low_match[p]) begin
+          charged_high_q[p] <= charged_i[p][COST_W-1:32];
         end
       end
     end
