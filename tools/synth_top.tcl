@@ -2,7 +2,8 @@
 # gatesyn tools/synth_top.tcl TOP FILELIST SDC OUTDIR CFG THREADS UNITS MACRO..
 # UNITS is a quoted list of instance names whose worst endpoints the summary lists.
 # SYNTH_MARGIN in the environment, in ns, is taken from every path as a setup uncertainty, so a
-# met clock leaves that much on each path by the estimate.
+# met clock leaves that much on each path by the estimate. SYNTH_ENDPOINTS, a list of register
+# name patterns, adds the worst endpoint of each to the summary.
 
 set macros [lassign $argv top filelist sdc outdir cfg threads units]
 file mkdir $outdir
@@ -59,6 +60,13 @@ report_checks -path_count 10 -format end
 foreach unit $units {
   if {[catch {report_checks -to [get_pins $unit.*/D] -path_count 2 -format end} message]} {
     puts "Unit $unit: no endpoint found ($message)"
+  }
+}
+if {[info exists ::env(SYNTH_ENDPOINTS)]} {
+  foreach pattern $::env(SYNTH_ENDPOINTS) {
+    if {[catch {report_checks -to [get_pins $pattern/D] -path_count 1 -format end} message]} {
+      puts "Endpoints $pattern: none found ($message)"
+    }
   }
 }
 puts "SUMMARY-END"
