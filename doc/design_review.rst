@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L19. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L20. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the
 test or run that covers it. "Not yet" means the covering test does not exist in this release.
@@ -315,7 +315,7 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - The key-owner read of the register file, addressed from ``PADDR`` in the access phase, missed
        setup at the slow corner of the layout by 0.271 ns.
      - minor
-     - The merged write value is taken in the APB setup phase. A key-owner access registers its
+     - The write checks are made in the APB setup phase. A key-owner access registers its
        slot in the setup phase, and the read and the owner write's check read the owner table in
        the access phase, so no path runs from ``PADDR`` through the table into a register.
        PREADY stays high in the first access cycle.
@@ -459,6 +459,22 @@ test or run that covers it. "Not yet" means the covering test does not exist in 
      - A writer is kept off the owner change's slot, and off the engine's range, over the slots
        that its claim will hold, which take the old record's length when that is longer.
      - ``test-keystore`` (``test_writer_in_owner_search``, ``make test-keystore-owner-writer``)
+   * - L20
+     - The APB read value was chosen from every register after the address decode in the setup
+       phase, and the fourth layout missed setup at the slow corner at the register file's
+       ``read_q[0]`` by 0.02 ns.
+     - minor
+     - The address decode is registered in the setup phase. Only the registers that the hardware
+       changes (status, alarm causes, partition reset and the low halves of the charge counters)
+       are read there, matched on the address bits without the decode's priority chain. Settings,
+       windows and the kept high halves of the counters cannot change between a read's two phases
+       and are read in the access phase from the registered decode, where the written value is
+       merged too. PREADY and the read values are unchanged.
+     - ``test-regs`` (assertions that the settings and high halves hold from setup to access);
+       ``test-top-small-reset_access``, ``charges``, ``halt_on_alarm``; synthesis of the layout
+       build (``make build/pnr/synth/srg_top.v SYNTH_ENDPOINTS=u_regs.read_q*``) at commit
+       113ffcb leaves ``read_q`` 2.96 ns by ideal clocks (``read_q[0]`` 3.13 ns), against
+       1.23 ns (1.42 ns) for the RTL of commit 527d1a5. Not yet laid out.
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``
