@@ -17,7 +17,7 @@ create_clock -name clk_i -period 10.417 [get_ports clk_i]
 # clock latency report of each layout. A pin that is renamed must be renamed here too, because
 # the router stops on a reference pin that names nothing.
 set early_sink [get_pins {u_keystore.u_ram.g_macros.g_row[1].g_column[0].g_2048x64.u_macro/A_CLK}]
-set late_sink [get_pins {u_keystore.zero_pending_q[459]*/CLK}]
+set late_sink [get_pins {u_keystore.u_records.zero_pending_q[459]*/CLK}]
 
 # Synthesis reads a reference pin as the clock itself and, while it estimates a tree, times such
 # port delays from the clock's source. Any network latency on clk_i makes it time them from the

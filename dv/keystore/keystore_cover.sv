@@ -76,7 +76,7 @@ bind srg_keystore srg_keystore_cover #(
 ) u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .lookup_i   (request_q),
+    .lookup_i   (u_records.request_q),
     .lookup_o   (lookup_o),
     .key_quiet_o(key_quiet_o)
 );

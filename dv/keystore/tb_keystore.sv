@@ -393,7 +393,7 @@ module tb_keystore;
 
   // Users of a slot, with a grant that has not yet reached the count
   function automatic int users_of(int slot);
-    return int'(dut.use_q[slot]) + int'(dut.use_pending[slot]);
+    return int'(dut.u_records.use_q[slot]) + int'(dut.u_records.use_pending[slot]);
   endfunction
 
   // One claim by lookup, and whether it was granted.
@@ -543,7 +543,7 @@ module tb_keystore;
     claim_check(KEY_CLAIM_WRITE, other, first, 3, ST_KEY_SLOT, "write by another partition");
     claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_OK, "write claim");
     check("writing at once", 64'(key_writing[first]), 1);
-    check("not valid from the write claim", 64'(dut.record_valid[first]), 0);
+    check("not valid from the write claim", 64'(dut.u_records.record_valid[first]), 0);
     claim_check(KEY_CLAIM_USE, part, first, 0, ST_KEY_STATE, "use while writing");
     claim_check(KEY_CLAIM_WRITE, part, first, 3, ST_KEY_STATE, "second write");
     claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_KEY_STATE, "zeroization while writing");
@@ -697,7 +697,7 @@ module tb_keystore;
     @(negedge clk);
     part_clear[part] <= 1'b0;
     use_model[first] = 0;
-    check("zeroization claim kept through the reset", 64'(dut.zero_claimed[first]), 1);
+    check("zeroization claim kept through the reset", 64'(dut.u_records.zero_claimed[first]), 1);
     claim_check(KEY_CLAIM_ZERO, part, first, 0, ST_KEY_SLOT, "zeroization claim after the reset");
     begin
       key_zero_rsp_t response;
@@ -724,13 +724,13 @@ module tb_keystore;
       zeroize(1'b0, part, first, 2, response, cycles);
       begin
         repeat (20) @(negedge clk);
-        check("zeroization waits for the user", 64'(job_zero_rsp.done || dut.state_q > ENGINE_WAIT), 0);
+        check("zeroization waits for the user", 64'(job_zero_rsp.done || dut.u_engine.state_q > ENGINE_WAIT), 0);
         give_back(1'b1, KEY_CLAIM_USE, first);
       end
     join
     check("claimed zeroization ok", 64'(response.ok), 1);
     zero_model(first, 2);
-    check("claim taken over by the engine", 64'(dut.zero_claimed[first]), 0);
+    check("claim taken over by the engine", 64'(dut.u_records.zero_claimed[first]), 0);
 
     // a claim the validator gives back frees the record
     fill_record(SHARED, part, first, 2, KEY_KIND_P384);
@@ -777,14 +777,14 @@ module tb_keystore;
           repeat (10) @(negedge clk);
           if (users > 0) begin
             check("owner change waits for every counted user", 64'(owner_zero_ready), 0);
-            check("engine idle meanwhile", 64'(dut.state_q), 0);
+            check("engine idle meanwhile", 64'(dut.u_engine.state_q), 0);
             check("users counted", 64'(users_of(first)), 64'(users));
           end
           for (int u = 0; u < users; u++) give_back(1'b1, KEY_CLAIM_USE, first);
           last_end = cycle;
         end
         begin
-          @(posedge clk iff (dut.engine_issue && dut.state_q == ENGINE_WRITE));
+          @(posedge clk iff (dut.engine_issue && dut.u_engine.state_q == ENGINE_WRITE));
           first_write = cycle;
         end
       join
@@ -819,7 +819,7 @@ module tb_keystore;
           lookup_req <= '{valid: 1'b1, part: part, slot: first, claim: KEY_CLAIM_NONE, length: '0};
           @(posedge clk);
           #1;
-          if (dut.engine_busy[first]) busy_seen++;
+          if (dut.u_records.engine_busy[first]) busy_seen++;
         end
         @(negedge clk);
         lookup_req <= '0;
@@ -987,13 +987,13 @@ module tb_keystore;
       @(negedge clk);
       check("busy request not taken", 64'(job_zero_ready), 0);
     end
-    check("engine idle beside the busy request", 64'(dut.state_q), 0);
+    check("engine idle beside the busy request", 64'(dut.u_engine.state_q), 0);
 
     // the free request is taken and ends while the busy one still waits
     zeroize(1'b0, free_part, free_header, 1, response, cycles);
     check("free zeroization ok", 64'(response.ok), 1);
     zero_model(free_header, 1);
-    check("busy record still marked", 64'(dut.engine_busy[busy_header]), 1);
+    check("busy record still marked", 64'(dut.u_records.engine_busy[busy_header]), 1);
 
     // an owner change of a busy record waits beside a free job request
     fill_record(SHARED, free_part, owner_header, 3, KEY_KIND_RSA);
@@ -1003,7 +1003,7 @@ module tb_keystore;
       begin
         repeat (10) @(negedge clk);
         check("owner change waits for its user", 64'(owner_zero_ready), 0);
-        check("owner change marks its record", 64'(dut.engine_busy[owner_header]), 1);
+        check("owner change marks its record", 64'(dut.u_records.engine_busy[owner_header]), 1);
         fill_record(SHARED, free_part, free_header, 1, KEY_KIND_X25519);
         claim_check(KEY_CLAIM_ZERO, free_part, free_header, 0, ST_OK, "second free claim");
         begin
@@ -1079,7 +1079,7 @@ module tb_keystore;
     job_zero <= '{valid: 1'b1, part: job_part, first: job_header, length: 7'd2};
 
     // owner change from the engine's first drain cycle
-    while (dut.state_q != 3'd6) @(negedge clk);
+    while (dut.u_engine.state_q != 3'd6) @(negedge clk);
     owner_zero <= '{valid: 1'b1, part: owner_part, first: owner_header + 1, length: 7'd1};
     while (!job_zero_rsp.done) begin
       @(posedge clk);
@@ -1087,11 +1087,11 @@ module tb_keystore;
     end
     check("first zeroization ok", 64'(job_zero_rsp.ok), 1);
     check("owner change marked by the engine's last cycle",
-          64'(dut.owner_mark || dut.owner_marked_q), 1);
-    check("owner record free at its mark", 64'(dut.owner_free), 1);
+          64'(dut.owner_mark || dut.u_search.owner_marked_q), 1);
+    check("owner record free at its mark", 64'(dut.u_engine.owner_free), 1);
     @(posedge clk);
     #1;
-    check("engine idle after the first zeroization", 64'(dut.state_q), 0);
+    check("engine idle after the first zeroization", 64'(dut.u_engine.state_q), 0);
     check("owner change first at its mark", 64'({owner_zero_ready, job_zero_ready}), 64'(2'b10));
 
     fork
@@ -1199,7 +1199,7 @@ module tb_keystore;
       begin
         repeat (200) begin
           @(negedge clk);
-          if (dut.state_q != 0 && users_of(header) != 0) early = 1'b1;
+          if (dut.u_engine.state_q != 0 && users_of(header) != 0) early = 1'b1;
         end
         give_back(1'b1, KEY_CLAIM_USE, header);
       end
@@ -1254,7 +1254,7 @@ module tb_keystore;
       begin
         repeat (200) begin
           @(negedge clk);
-          if (dut.state_q != 0 && users_of(header) != 0) early = 1'b1;
+          if (dut.u_engine.state_q != 0 && users_of(header) != 0) early = 1'b1;
         end
         give_back(1'b1, KEY_CLAIM_USE, header);
       end

@@ -364,8 +364,8 @@ module keystore_formal
   logic                               lookup_granted;
   key_lookup_req_t                    request;  // the lookup as the key store tests it
 
-  assign request = dut.request_q;
-  assign lookup_granted = request.valid && dut.granted;
+  assign request = dut.u_records.request_q;
+  assign lookup_granted = request.valid && dut.u_records.granted;
 
   function automatic logic gives(key_use_t given, int slot, key_claim_e claim);
     return given.valid && given.claim == claim && given.slot == slot_id_t'(slot);
@@ -419,7 +419,7 @@ module keystore_formal
         if (here && request.claim == KEY_CLAIM_ZERO && !part_clear_i[request.part[0]])
           pending_q[s] <= 1'b1;
         else if (gives(check_release_i, s, KEY_CLAIM_ZERO)
-                 || (dut.zero_taken && dut.zero_first_q == slot_id_t'(s))) pending_q[s] <= 1'b0;
+                 || (dut.zero_taken && dut.u_engine.zero_first_q == slot_id_t'(s))) pending_q[s] <= 1'b0;
         if (clears(s)) begin
           users_q[s] <= '0;
           hold_q[s] <= 1'b0;
@@ -444,18 +444,18 @@ module keystore_formal
     for (int s = 0; s < NumSlots; s++) begin
       logic granted_here;
       logic installed_here;
-      granted_here = dut.grant_q && !dut.grant_void_q && dut.grant_claim_q == KEY_CLAIM_WRITE
-          && dut.grant_slot_q == slot_id_t'(s);
-      installed_here = dut.install_q && dut.install_sets_valid_q
-          && dut.install_slot_q == slot_id_t'(s);
+      granted_here = dut.u_records.grant_q && !dut.u_records.grant_void_q && dut.u_records.grant_claim_q == KEY_CLAIM_WRITE
+          && dut.u_records.grant_slot_q == slot_id_t'(s);
+      installed_here = dut.u_records.install_q && dut.u_records.install_sets_valid_q
+          && dut.u_records.install_slot_q == slot_id_t'(s);
       record_here[s] = dut.live[s] || granted_here || installed_here;
       record_end[s] = s;
-      if (dut.live[s]) record_end[s] = s + 32'(dut.length_q[s]);
-      if (granted_here && s + 32'(dut.grant_length_q) > record_end[s]) begin
-        record_end[s] = s + 32'(dut.grant_length_q);
+      if (dut.live[s]) record_end[s] = s + 32'(dut.u_records.length_q[s]);
+      if (granted_here && s + 32'(dut.u_records.grant_length_q) > record_end[s]) begin
+        record_end[s] = s + 32'(dut.u_records.grant_length_q);
       end
-      if (installed_here && s + 32'(dut.install_length_q) > record_end[s]) begin
-        record_end[s] = s + 32'(dut.install_length_q);
+      if (installed_here && s + 32'(dut.u_records.install_length_q) > record_end[s]) begin
+        record_end[s] = s + 32'(dut.u_records.install_length_q);
       end
     end
   end
@@ -477,10 +477,10 @@ module keystore_formal
   logic [KEY_LEN_W-1:0] install_limit;
 
   always_comb begin
-    install_limit = dut.length_q[install_i.slot[1:0]];
-    if (dut.grant_q && dut.grant_claim_q == KEY_CLAIM_WRITE && dut.grant_slot_q == install_i.slot)
-      install_limit = dut.grant_length_q;
-    if (dut.install_q && dut.install_slot_q == install_i.slot) install_limit = dut.install_length_q;
+    install_limit = dut.u_records.length_q[install_i.slot[1:0]];
+    if (dut.u_records.grant_q && dut.u_records.grant_claim_q == KEY_CLAIM_WRITE && dut.u_records.grant_slot_q == install_i.slot)
+      install_limit = dut.u_records.grant_length_q;
+    if (dut.u_records.install_q && dut.u_records.install_slot_q == install_i.slot) install_limit = dut.u_records.install_length_q;
     if (install_i.valid) begin
       assume (writing_model[install_i.slot[1:0]] && users_q[install_i.slot[1:0]] == '0);
       assume (install_i.length <= install_limit);
@@ -490,11 +490,11 @@ module keystore_formal
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     always_comb begin
       if (rst_ni) begin
-        users_counted : assert (dut.use_q[s] + KEY_USE_W'(dut.use_pending[s]) == users_q[s]);
+        users_counted : assert (dut.u_records.use_q[s] + KEY_USE_W'(dut.u_records.use_pending[s]) == users_q[s]);
         writer_held : assert (key_writing[s] == writing_model[s]);
-        zero_marked : assert (dut.zero_claimed[s] == pending_q[s]);
+        zero_marked : assert (dut.u_records.zero_claimed[s] == pending_q[s]);
         quiet_means_no_user : assert (key_quiet[s] == (users_q[s] == '0));
-        hold_matches : assert (dut.record_held[s] == hold_q[s]);
+        hold_matches : assert (dut.u_records.record_held[s] == hold_q[s]);
       end
     end
   end
@@ -504,7 +504,7 @@ module keystore_formal
       // a claim is granted only on a record that no writer holds and no zeroization names
       user_on_usable_record :
       assert (!(lookup_granted && request.claim == KEY_CLAIM_USE)
-              || (dut.record_valid[request.slot[1:0]] && !writing_model[request.slot[1:0]]
+              || (dut.u_records.record_valid[request.slot[1:0]] && !writing_model[request.slot[1:0]]
                   && owns(request.slot, request.part)));
       writer_alone :
       assert (!(lookup_granted && request.claim == KEY_CLAIM_WRITE)
@@ -513,13 +513,13 @@ module keystore_formal
 
       // the engine writes and reads a record only once no job uses it and no writer holds it
       engine_after_users :
-      assert (!((dut.state_q == EngineWrite || dut.state_q == EngineRead)
-                && dut.has_record_q)
-              || (users_q[dut.record_q[1:0]] == '0 && !writing_model[dut.record_q[1:0]]));
+      assert (!((dut.u_engine.state_q == EngineWrite || dut.u_engine.state_q == EngineRead)
+                && dut.u_engine.has_record_q)
+              || (users_q[dut.u_engine.record_q[1:0]] == '0 && !writing_model[dut.u_engine.record_q[1:0]]));
 
       // an owner change goes after a KEY_ZEROIZE that has claimed its record
       owner_after_job_zero :
-      assert (!(dut.accept_owner && dut.owner_has_q && pending_q[dut.owner_record_q[1:0]]));
+      assert (!(dut.accept_owner && dut.u_search.owner_has_q && pending_q[dut.u_search.owner_record_q[1:0]]));
     end
   end
 
@@ -532,16 +532,16 @@ module keystore_formal
     always_comb begin
       if (rst_ni) begin
         engine_spares_users :
-        assert (!((dut.state_q == EngineWrite || dut.state_q == EngineRead)
+        assert (!((dut.u_engine.state_q == EngineWrite || dut.u_engine.state_q == EngineRead)
                   && users_q[s] != '0 && covers(s, dut.engine_slot)));
 
         // no record but the one an owner change found holds its slot
         owner_slot_alone :
-        assert (!(dut.owner_marked_q && covers(s, owner_zero_req_i.first)
-                  && !(dut.owner_has_q && dut.owner_record_q == slot_id_t'(s))));
+        assert (!(dut.u_search.owner_marked_q && covers(s, owner_zero_req_i.first)
+                  && !(dut.u_search.owner_has_q && dut.u_search.owner_record_q == slot_id_t'(s))));
         engine_slot_alone :
-        assert (!(dut.state_q != 3'd0 && dut.from_owner_q && covers(s, dut.zero_first_q)
-                  && !(dut.has_record_q && dut.record_q == slot_id_t'(s))));
+        assert (!(dut.u_engine.state_q != 3'd0 && dut.u_engine.from_owner_q && covers(s, dut.u_engine.zero_first_q)
+                  && !(dut.u_engine.has_record_q && dut.u_engine.record_q == slot_id_t'(s))));
       end
     end
   end
@@ -549,8 +549,8 @@ module keystore_formal
   // helper invariants of the owner change and the engine
   always_comb begin
     if (rst_ni) begin
-      job_on_record : assert (dut.state_q == 3'd0 || dut.from_owner_q || dut.has_record_q);
-      owner_mark_waits : assert (!dut.owner_marked_q || (owner_zero_wait_q && dut.owner_age_q == 3));
+      job_on_record : assert (dut.u_engine.state_q == 3'd0 || dut.u_engine.from_owner_q || dut.u_engine.has_record_q);
+      owner_mark_waits : assert (!dut.u_search.owner_marked_q || (owner_zero_wait_q && dut.u_search.owner_age_q == 3));
     end
   end
 
@@ -565,8 +565,8 @@ module keystore_formal
   always_comb begin
     table_overlap = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
-      table_overlap |= dut.live[s] && meets(s, 32'(dut.length_q[s]), request.slot,
-                                            32'(dut.claim_end_q));
+      table_overlap |= dut.live[s] && meets(s, 32'(dut.u_records.length_q[s]), request.slot,
+                                            32'(dut.u_overlap.claim_end_q));
     end
     if (rst_ni) begin
       overlap_kept : assert (!table_overlap || dut.lookup_overlap);
@@ -580,17 +580,17 @@ module keystore_formal
 
   always_comb begin
     if (rst_ni) begin
-      owner_taken_free : assert (!dut.accept_owner || dut.owner_free);
-      job_taken_free : assert (!dut.accept_job || dut.job_free);
+      owner_taken_free : assert (!dut.accept_owner || dut.u_engine.owner_free);
+      job_taken_free : assert (!dut.u_engine.accept_job || dut.u_engine.job_free);
       owner_free_kept :
-      assert (!dut.owner_free_q || !dut.owner_has_q || free_model(dut.owner_record_q));
+      assert (!dut.u_engine.owner_free_q || !dut.u_search.owner_has_q || free_model(dut.u_search.owner_record_q));
     end
   end
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_free
     always_comb begin
       if (rst_ni) begin
-        job_free_kept : assert (!(dut.free_q[s] && pending_q[s]) || free_model(slot_id_t'(s)));
+        job_free_kept : assert (!(dut.u_engine.free_q[s] && pending_q[s]) || free_model(slot_id_t'(s)));
       end
     end
   end
@@ -609,19 +609,19 @@ module keystore_formal
   // helper invariants for the induction
   always_comb begin
     if (rst_ni) begin
-      engine_state_known : assert (dut.state_q <= EngineDone);
+      engine_state_known : assert (dut.u_engine.state_q <= EngineDone);
       grant_length_kept :
-      assert (!(dut.grant_q && dut.grant_claim_q == KEY_CLAIM_WRITE) || dut.grant_length_ok_q);
-      record_in_store : assert (dut.record_q < NumSlots && dut.zero_first_q < NumSlots);
+      assert (!(dut.u_records.grant_q && dut.u_records.grant_claim_q == KEY_CLAIM_WRITE) || dut.u_records.grant_length_ok_q);
+      record_in_store : assert (dut.u_engine.record_q < NumSlots && dut.u_engine.zero_first_q < NumSlots);
       owner_record_in_store :
-      assert (dut.owner_record_q < NumSlots && dut.cover_header_q < NumSlots
-              && dut.cover_middle_index_q < NumSlots);
-      claim_in_store : assert (dut.grant_slot_q < NumSlots && dut.install_slot_q < NumSlots);
+      assert (dut.u_search.owner_record_q < NumSlots && dut.u_search.cover_header_q < NumSlots
+              && dut.u_search.cover_middle_index_q < NumSlots);
+      claim_in_store : assert (dut.u_records.grant_slot_q < NumSlots && dut.u_records.install_slot_q < NumSlots);
       // requests here are one slot long, so the engine writes the slot it was given
       engine_one_slot :
-      assert ((dut.zero_length_q == 1 || dut.state_q == 3'd0) && dut.offset_q == 0);
-      engine_on_record : assert (!dut.has_record_q || dut.record_q == dut.zero_first_q
-                                 || dut.from_owner_q);
+      assert ((dut.u_engine.zero_length_q == 1 || dut.u_engine.state_q == 3'd0) && dut.u_engine.offset_q == 0);
+      engine_on_record : assert (!dut.u_engine.has_record_q || dut.u_engine.record_q == dut.u_engine.zero_first_q
+                                 || dut.u_engine.from_owner_q);
     end
   end
 
@@ -631,8 +631,8 @@ module keystore_formal
         // a context's quiet input follows its own record only
         context_quiet :
         assert (!context_q[p] || kg_quiet[p] == (users_q[context_slot_q[p][1:0]] == '0));
-        context_matches : assert (dut.kg_hold_q[p] == context_q[p]);
-        context_slot_matches : assert (!context_q[p] || dut.kg_slot_q[p] == context_slot_q[p]);
+        context_matches : assert (dut.u_records.kg_hold_q[p] == context_q[p]);
+        context_slot_matches : assert (!context_q[p] || dut.u_records.kg_slot_q[p] == context_slot_q[p]);
         context_slot_in_store : assert (context_slot_q[p] < NumSlots);
       end
     end
