@@ -57,6 +57,13 @@ EQUIV_WALL ?= 3600
 equiv_top = TMPDIR=/tmp EQUIV_WALL=$(EQUIV_WALL) tools/equiv_top.sh $(1) $(2) $(3) "$(4)" $(5) $(6) \
   $(7) $(8)
 
+# $(call equiv_unit,WORKDIR,TOP,REF_FILELIST,CFG,NETLIST,STAGES,MACRO_MODELS): a synthesized unit
+# against the RTL of another file list, which may hold an earlier commit's files, in one proof with
+# the macros compared at their pins. EQUIV_MEMORY (GB) bounds the checker's memory.
+EQUIV_MEMORY ?= 8
+equiv_unit = TMPDIR=/tmp EQUIV_WALL=$(EQUIV_WALL) EQUIV_MEMORY=$(EQUIV_MEMORY) tools/equiv_unit.sh \
+  $(1) $(2) $(3) "$(4)" $(5) $(6) $(7)
+
 # Options of the simulator for a netlist with the cell models: no delays and no timing checks.
 # Registers start unknown.
 SIM_GATE_FLAGS ?= -nospecify
