@@ -297,7 +297,7 @@ bind srg_keystore srg_keystore_props #(
     .owner_zero_rsp_o  (owner_zero_rsp_o),
     .live_i            (live),
     .length_i          (length),
-    .grant_write_i     (grant && !grant_void && grant_claim == KEY_CLAIM_WRITE),
+    .grant_write_i     (grant && !grant_void && grant_claim == srg_pkg::KEY_CLAIM_WRITE),
     .grant_slot_i      (grant_slot),
     .grant_length_i    (grant_length)
 );
@@ -539,7 +539,7 @@ bind srg_keystore srg_keystore_claim_props #(
     .has_record_q     (u_engine.has_record_q),
     .record_q         (engine_record),
     .from_owner_q     (u_engine.from_owner_q),
-    .grant_write      (grant && grant_claim == KEY_CLAIM_WRITE),
+    .grant_write      (grant && grant_claim == srg_pkg::KEY_CLAIM_WRITE),
     .grant_length_ok_q(u_records.grant_length_ok_q),
     .kg_quiet_o       (kg_quiet_o),
     .job_zero_req_i   (job_zero_req_i),
