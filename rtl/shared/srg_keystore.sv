@@ -130,6 +130,8 @@ module srg_keystore
 
   // RECORD TABLE AND CLAIMS
   slot_id_t                    request_slot;
+  key_claim_e                  request_claim;
+  key_length_t                 claim_length;
   logic                        lookup_overlap;
   logic        [NUM_SLOTS-1:0] live;
   logic        [NUM_SLOTS-1:0] record_live;
@@ -185,6 +187,8 @@ module srg_keystore
       .lookup_i              (lookup_i),
       .lookup_o              (lookup_o),
       .request_slot_o        (request_slot),
+      .request_claim_o       (request_claim),
+      .claim_length_o        (claim_length),
       .lookup_overlap_i      (lookup_overlap),
       .check_release_i       (check_release_i),
       .done_release_i        (done_release_i),
@@ -242,6 +246,8 @@ module srg_keystore
       .ask_slot_i          (lookup_i.slot),
       .ask_length_i        (lookup_i.length),
       .claim_slot_i        (request_slot),
+      .claim_i             (request_claim),
+      .claim_length_i      (claim_length),
       .live_i              (live),
       .length_i            (length),
       .grant_i             (grant),
@@ -253,6 +259,8 @@ module srg_keystore
       .install_sets_valid_i(install_sets_valid),
       .install_slot_i      (install_slot),
       .install_length_i    (install_length),
+      .arriving_slot_i     (install_i.slot),
+      .arriving_length_i   (install_i.length),
       .lookup_overlap_o    (lookup_overlap)
   );
 

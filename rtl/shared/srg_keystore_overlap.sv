@@ -8,10 +8,12 @@ module srg_keystore_overlap
     input logic clk_i,
     input logic rst_ni,
 
-    // the write claim's range in the request cycle, and its header in the claim cycle
+    // the write claim's range in the request cycle, and the claim of the claim cycle
     input slot_id_t    ask_slot_i,
     input key_length_t ask_length_i,
     input slot_id_t    claim_slot_i,
+    input key_claim_e  claim_i,
+    input key_length_t claim_length_i,  // slots that a write claim granted now will hold
 
     // record table
     input logic        [CFG.num_key_slots-1:0] live_i,   // live in the registered table
@@ -28,6 +30,10 @@ module srg_keystore_overlap
     input slot_id_t    install_slot_i,
     input key_length_t install_length_i,
 
+    // install taken in this cycle
+    input slot_id_t    arriving_slot_i,
+    input key_length_t arriving_length_i,
+
     output logic lookup_overlap_o
 );
 
@@ -41,7 +47,9 @@ module srg_keystore_overlap
   // Every header has its own comparator, evaluated in the request's cycle on the registered table
   // and on the grant and install that are about to enter it, and ORed in registered groups. The
   // validator drives the slot and length from its own registers, so the comparators start early.
-  // The claim cycle adds the grant and install of its own cycle to the groups.
+  // The claim cycle adds the grant and install of its own cycle to the groups. Their slots and
+  // lengths are known in the request cycle already, so their range tests are registered there and
+  // the claim cycle only adds whether they were taken (a_claim_overlap_early).
   // A header becomes live or longer only through the grant and install registers, because users
   // and KEY_ZEROIZE claims need a valid record, a context needs a held one (a_hold_no_overflow),
   // and the engine and the owner change take only live records. So no header of the claim
@@ -57,6 +65,10 @@ module srg_keystore_overlap
   logic                      ask_grant_overlap;
   logic                      ask_install_overlap;
   logic                      ask_claim_overlap_q;  // the grant or install of the request cycle
+  logic                      grant_meets;
+  logic                      grant_meets_q;  // the claim cycle's grant, if taken, meets the range
+  logic                      install_meets;
+  logic                      install_meets_q;  // the same for the claim cycle's install
   logic                      grant_overlap;
   logic                      install_overlap;
   logic                      lookup_overlap;
@@ -90,33 +102,41 @@ module srg_keystore_overlap
       install_slot_i, install_length_i, ask_slot_i, ask_end
   );
 
+  // range tests of the grant and install that enter their registers at the end of this cycle
+  assign grant_meets = claim_i == KEY_CLAIM_WRITE && meets(
+      claim_slot_i, claim_length_i, ask_slot_i, ask_end
+  );
+  assign install_meets = meets(arriving_slot_i, arriving_length_i, ask_slot_i, ask_end);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_end_q <= '0;
       overlap_group_q <= '0;
       ask_claim_overlap_q <= 1'b0;
+      grant_meets_q <= 1'b0;
+      install_meets_q <= 1'b0;
     end else begin
       claim_end_q <= ask_end;
       overlap_group_q <= overlap_group;
       ask_claim_overlap_q <= ask_grant_overlap || ask_install_overlap;
+      grant_meets_q <= grant_meets;
+      install_meets_q <= install_meets;
     end
   end
 
   // claim cycle
-  assign grant_overlap = grant_i && !grant_void_i && grant_claim_i == KEY_CLAIM_WRITE && meets(
-      grant_slot_i, grant_length_i, claim_slot_i, claim_end_q
-  );
-  assign install_overlap = install_i && install_sets_valid_i && meets(
-      install_slot_i, install_length_i, claim_slot_i, claim_end_q
-  );
+  assign grant_overlap = grant_i && !grant_void_i && grant_meets_q;
+  assign install_overlap = install_i && install_sets_valid_i && install_meets_q;
   assign lookup_overlap = (|overlap_group_q) || ask_claim_overlap_q || grant_overlap
       || install_overlap;
   assign lookup_overlap_o = lookup_overlap;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // one-cycle record test on the claim cycle's table
+  // one-cycle record test on the claim cycle's table, grant and install
   logic [NUM_SLOTS-1:0] table_overlap;
+  logic                 table_grant_overlap;
+  logic                 table_install_overlap;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_table_overlap
     assign table_overlap[s] = live_i[s] && meets(
@@ -124,9 +144,20 @@ module srg_keystore_overlap
     );
   end
 
+  assign table_grant_overlap = grant_i && !grant_void_i && grant_claim_i == KEY_CLAIM_WRITE
+      && meets(
+      grant_slot_i, grant_length_i, claim_slot_i, claim_end_q
+  );
+  assign table_install_overlap = install_i && install_sets_valid_i && meets(
+      install_slot_i, install_length_i, claim_slot_i, claim_end_q
+  );
+
   a_overlap_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (|table_overlap) || grant_overlap || install_overlap |-> lookup_overlap);
+    (|table_overlap) || table_grant_overlap || table_install_overlap |-> lookup_overlap);
+  a_claim_overlap_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_overlap == table_grant_overlap && install_overlap == table_install_overlap);
 `endif
 
 endmodule

@@ -22,6 +22,8 @@ module srg_keystore_records
     input  key_lookup_req_t lookup_i,
     output key_lookup_t     lookup_o,
     output slot_id_t        request_slot_o,   // the header in the claim cycle
+    output key_claim_e      request_claim_o,
+    output key_length_t     claim_length_o,   // slots that a write claim will hold
     input  logic            lookup_overlap_i,
 
     // claims given back and installs
@@ -228,16 +230,80 @@ module srg_keystore_records
   assign job_first_claimed_o = zero_claimed[job_first_i];
   assign record_free_at_o = free_at(record_i);
 
+  // TABLE CLEARS
+  // The engine and the owner change clear valid bits, and the validator and the completion writer
+  // give claims back.
+  logic     mark_clears;
+  slot_id_t engine_slot;  // the slot of the engine's write
+
+  assign mark_clears = owner_mark_i && mark_holds_i;
+  assign engine_slot = engine_slot_i;
+
+  function automatic logic released(key_use_t given, slot_id_t slot, key_claim_e claim);
+    return given.valid && given.claim == claim && given.slot == slot;
+  endfunction
+
   // LOOKUP REQUEST
   // The validator's request is registered before the claim. The record test is split over the two
   // cycles, and the lookup answers two cycles after its request.
+  // The requested slot's valid bit, use count and length are read from the table in the request
+  // cycle as the table update below writes them, so that the claim cycle takes them from registers
+  // and adds only its own grant and install. This keeps the slot multiplexers out of the claim.
   key_lookup_req_t request_q;
+  logic            request_valid_q;  // valid_q at the requested slot
+  logic            request_used_q;  // use_q at the requested slot is not zero
+  key_length_t     request_length_q;  // length_q at the requested slot
+  logic            ask_valid;
+  logic            ask_cleared;  // the slot's partition reset has drained
+  key_use_count_t  ask_ends;  // users given back in the request cycle
+  key_use_count_t  ask_uses;
+
+  assign ask_valid = record_valid[lookup_i.slot] && !(mark_clears && cover_header_i == lookup_i.slot)
+      && !(find_clears_i && record_i == lookup_i.slot)
+      && !(write_clears_i && engine_slot == lookup_i.slot);
+  assign ask_cleared = part_clear_i[PART_W'(owner_i[lookup_i.slot].owner)]
+      && owner_i[lookup_i.slot].assigned;
+  assign ask_ends = key_use_count_t'(released(
+      check_release_i, lookup_i.slot, KEY_CLAIM_USE
+  )) + key_use_count_t'(released(
+      done_release_i, lookup_i.slot, KEY_CLAIM_USE
+  ));
+  assign ask_uses = use_q[lookup_i.slot] + key_use_count_t'(grant_at(
+      lookup_i.slot, KEY_CLAIM_USE
+  )) - ask_ends;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q <= '0;
+      request_valid_q <= 1'b0;
+      request_used_q <= 1'b0;
+      request_length_q <= '0;
     end else begin
       request_q <= lookup_i;
+      request_valid_q <= ask_valid;
+      request_used_q <= !ask_cleared && ask_uses != '0;
+      request_length_q <= record_length(lookup_i.slot);
+    end
+  end
+
+  // record_valid, !quiet and record_length of the requested slot
+  logic        old_valid;
+  logic        old_used;
+  key_length_t old_length;
+
+  assign old_valid = (request_valid_q || (install_q && install_sets_valid_q
+      && install_slot_q == request_q.slot)) && !(grant_q && grant_slot_q == request_q.slot
+      && grant_claim_q inside {KEY_CLAIM_WRITE, KEY_CLAIM_ZERO});
+  assign old_used = request_used_q || grant_at(request_q.slot, KEY_CLAIM_USE);
+
+  always_comb begin
+    if (install_q && install_slot_q == request_q.slot) begin
+      old_length = install_length_q;
+    end else if (grant_q && grant_claim_q == KEY_CLAIM_WRITE && grant_length_ok_q &&
+                 grant_slot_q == request_q.slot) begin
+      old_length = grant_length_q;
+    end else begin
+      old_length = request_length_q;
     end
   end
 
@@ -246,10 +312,8 @@ module srg_keystore_records
   key_length_t claim_length;
   logic        claim_keeps_old;
 
-  assign claim_keeps_old = (record_valid[request_q.slot] || !quiet[request_q.slot]) && record_length(
-      request_q.slot
-  ) > request_q.length;
-  assign claim_length = claim_keeps_old ? record_length(request_q.slot) : request_q.length;
+  assign claim_keeps_old = (old_valid || old_used) && old_length > request_q.length;
+  assign claim_length = claim_keeps_old ? old_length : request_q.length;
 
   // A writer is also kept off the slot of a waiting owner change, from the cycle the request
   // comes and before its search has found the record, and off the range the engine works on,
@@ -295,7 +359,7 @@ module srg_keystore_records
 
   always_comb begin
     unique case (request_q.claim)
-      KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && record_valid[request_q.slot];
+      KEY_CLAIM_USE, KEY_CLAIM_ZERO: granted = lookup_free && old_valid;
       KEY_CLAIM_WRITE: granted = lookup_free && !lookup_overlap_i;
       default: granted = 1'b0;
     endcase
@@ -330,12 +394,6 @@ module srg_keystore_records
 
   // An engine or owner change that clears the installed slot in the install cycle wins over the
   // install.
-  logic     mark_clears;
-  slot_id_t engine_slot;  // the slot of the engine's write
-
-  assign mark_clears = owner_mark_i && mark_holds_i;
-  assign engine_slot = engine_slot_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_q <= 1'b0;
@@ -353,10 +411,6 @@ module srg_keystore_records
       install_length_q <= install_i.length;
     end
   end
-
-  function automatic logic released(key_use_t given, slot_id_t slot, key_claim_e claim);
-    return given.valid && given.claim == claim && given.slot == slot;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,19 +509,21 @@ module srg_keystore_records
       lookup_q <= '0;
     end else if (request_q.valid) begin
       lookup_q.owned <= lookup_owned;
-      lookup_q.valid <= record_valid[request_q.slot];
+      lookup_q.valid <= old_valid;
       lookup_q.busy <= lookup_busy;
       lookup_q.writing <= lookup_writing;
       lookup_q.overlap <= request_q.claim == KEY_CLAIM_WRITE && lookup_overlap_i;
       lookup_q.granted <= granted;
-      lookup_q.kind <= record_valid[request_q.slot] ? record_kind(request_q.slot) : KEY_KIND_NONE;
-      lookup_q.length <= record_valid[request_q.slot] ? record_length(request_q.slot) : '0;
+      lookup_q.kind <= old_valid ? record_kind(request_q.slot) : KEY_KIND_NONE;
+      lookup_q.length <= old_valid ? old_length : '0;
     end
   end
 
   // OUTPUTS
   assign lookup_o = lookup_q;
   assign request_slot_o = request_q.slot;
+  assign request_claim_o = request_q.claim;
+  assign claim_length_o = claim_length;
   assign length_o = length_q;
   assign grant_o = grant_q;
   assign grant_void_o = grant_void_q;
@@ -511,6 +567,18 @@ module srg_keystore_records
   a_writer_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     granted && request_q.claim == KEY_CLAIM_WRITE |-> !lookup_overlap_i);
+  // The function reads the table directly, so it is taken outside the assertion, which samples.
+  key_length_t table_length;
+
+  assign table_length = record_length(request_q.slot);
+
+  a_request_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    old_valid == record_valid[request_q.slot] && old_used == !quiet[request_q.slot]);
+  // Lengths of slots never written are unknown in simulation, hence the case equality.
+  a_request_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_q.valid |-> old_length === table_length);
 `endif
 
 endmodule
