@@ -10,12 +10,11 @@ create_clock -name clk_i -period 10.417 [get_ports clk_i]
 # clock carries a source latency, because clock tree synthesis lengthens the tree toward one.
 #
 # Each check takes the end of the tree that is worse for it: a late launch and an early capture
-# for setup, an early launch and a late capture for hold. In the layout of commit 611f816 the
-# macro's clock pin below was the earliest sink at the slow corner (1.92 ns), where output setup
-# binds, and the register the latest at the fast corner (1.02 ns), where output hold binds. The
-# pins follow the tree as it moves, but another sink can become an end, so compare them with the
-# clock latency report of each layout. A pin that is renamed must be renamed here too, because
-# the router stops on a reference pin that names nothing.
+# for setup, an early launch and a late capture for hold. The key store macro's clock pin below
+# stands for the early end and the zeroization mark register for the late end. The pins follow
+# the tree as it moves, but another sink can become an end, so the layout summary gives both pins'
+# arrival beside the tree's ends at each corner. A pin that is renamed must be renamed here too,
+# because the router stops on a reference pin that names nothing.
 set early_sink [get_pins {u_keystore.u_ram.g_macros.g_row[1].g_column[0].g_2048x64.u_macro/A_CLK}]
 set late_sink [get_pins {u_keystore.u_records.zero_pending_q[459]*/CLK}]
 
