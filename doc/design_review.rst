@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L20. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L21. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the make target and test or run that
 covers it. Every target named is part of ``make test`` or ``make formal`` in CI unless the row says
@@ -485,7 +485,22 @@ it runs outside CI, in which case the long target is named.
        ``test-top-small-reset_access``, ``charges``, ``halt_on_alarm``; synthesis of the layout
        build (``make build/pnr/synth/srg_top.v SYNTH_ENDPOINTS=u_regs.read_q*``) at commit
        113ffcb leaves ``read_q`` 2.96 ns by ideal clocks (``read_q[0]`` 3.13 ns), against
-       1.23 ns (1.42 ns) for the RTL of commit 527d1a5. Not yet laid out.
+       1.23 ns (1.42 ns) for the RTL of commit 527d1a5. Outside CI, ``make pnr`` at commit
+       c6fcc05 meets slow-corner setup with +0.489 ns.
+   * - L21
+     - The key store's claim cycle set the grant, busy and overlap bits of the lookup answer from
+       512-way multiplexers of the record table at the requested slot, the claim length's adder,
+       the zeroization range test and the range tests of that cycle's grant and install. The
+       fourth layout missed slow-corner setup by 0.01 ns at the overlap bit (``lookup_q[11]``).
+     - minor
+     - The requested slot's valid bit, use count and length are read in the request cycle, as the
+       table update of that cycle writes them, and the range tests of the grant and install that
+       enter their registers at the end of the request cycle are registered with them. The claim
+       cycle only compares its own grant and install on registers. No port changes its cycle.
+     - ``test-keystore`` (``a_request_state``, ``a_request_length``, ``a_claim_overlap_early``
+       against the claim cycle's table, and ``a_overlap_kept``), ``formal-keystore`` (``claim``),
+       and the key-record tests of ``test-top`` (``kr_overlap_*``, ``kr_zeroize_beside``).
+       Outside CI, ``make pnr`` at commit c6fcc05 meets slow-corner setup with +0.489 ns.
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``
