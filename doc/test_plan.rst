@@ -34,7 +34,9 @@ Target                   Checks
 ``test-divstep``         inverses, gcds, exact divisions up to the largest size, equal cycles over
                          50 inputs a size, scrub, release, reset in mid-operation
 ``test-qmgr``            neighbour models, errors, backpressure, resets in mid-traffic (below)
-``test-regs``            management registers and partition pages against the C header
+``test-regs``            management registers and partition pages against the C header, and that
+                         the settings, windows and kept counter halves hold from a read's setup
+                         phase to its access phase
 ``test-keystore``        key store and entropy, default and small builds, key store on macros
 ``test-sched``           scheduler and guard with stub cores, default and one-core builds
 ``test-guard``           guard alone: slots, release order, hand-over entries, alarm causes
@@ -387,6 +389,10 @@ The runs use the default build and count simulated cycles at 96 MHz.
 Each partition cycles through this mix of the default build's core cycles, without a Miller-Rabin
 round, which at the smallest RSA size costs far more than the other jobs.
 
+``fair_rounds`` (``make test-top-small-fair_rounds``, in ``make test`` as a known failure) runs
+the same mix on the two-core build with a private 512-bit Miller-Rabin round of a prime in place
+of each RSA-2,048 exponentiation, with the same weights, warm-up, window and 5% rule.
+
 ======================================================  ============================================
 Job                                                     Core cycles
 ======================================================  ============================================
@@ -623,6 +629,18 @@ bursts and two descriptor reads at one beat every three cycles. The bound has th
   reset and a read memory that answers in address order. With more jobs than its four entries
   the writer can be full, and a result then waits for a retirement.
 
+Key store split
+~~~~~~~~~~~~~~~
+
+``make equiv-keystore-split`` proves the key store, which is made of units of its own (record
+table and claims, overlap test, owner-change search, zeroization engine and RAM access), equal to
+its single-module form of commit 527d1a5 (``EQUIV_KEYSTORE_REF``), whose tree is taken from git
+into the build folder. The present key store is synthesized at the default build with its inner
+stages, and the equivalence checker proves it against the reference RTL sequentially, with the
+registers free rather than paired by name and unknown reference values taken as don't-care. The
+proof covers the split alone. The later change of the claim cycle (review case L21) moves logic
+across registers and is covered by the key store's tests and proofs instead.
+
 Coverage
 --------
 
@@ -810,7 +828,9 @@ A test that finds a fault of the design stays in the suite, listed in ``KNOWN_FA
 (``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``) and the README's known issues. It runs beside
 the others and counts only when it ran to a failure of its own (a message raised in the run or a
 count of failed checks), so a build error or a missing tool fails the suite, and so does a known
-failure that passes. The list is empty. The only check known to fail is the ``read`` task of
+failure that passes. The list holds ``test-top-small-fair_rounds``, whose partition of weight 1
+gets 5.89% less than its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is
+larger than 5% of that share. The only other check known to fail is the ``read`` task of
 ``make formal-qmgr-completion``, outside CI.
 
 CI
@@ -855,6 +875,7 @@ Target outside CI             Runs
 ``test-top-sweep``            ``TOP_TESTS_SWEEP`` on min, layout, two_pe, half_bits and default
 ``perf-sign``, ``perf-fair``  over 13 minutes each, longer than the test stage on eight processors
 ``formal-qmgr-completion``    the stage bounds of the queue manager
+``equiv-keystore-split``      the key store proved equal to its single-module form
 ``mutant-proof-M036``         run by ``make mutants`` when its row survives
 ============================  ======================================================================
 
