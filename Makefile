@@ -437,23 +437,29 @@ synth-qmgr: $(BUILD)/lists/qmgr.elab.f
 	$(call synth_top,srg_qmgr,$<,syn/srg_qmgr.sdc,$(BUILD)/synth/qmgr,$(call \
 	  cfg_literal,default),$(SRAM_MACROS),$(QMGR_SYNTH_UNITS))
 
-# A change of the key store that should move no cycle at its ports is proved against the key store
-# of an earlier commit (EQUIV_KEYSTORE_REF). The present key store is synthesized on its macros
-# with the inner stages of synthesis, and its netlist is proved equal to the earlier commit's RTL.
-# That tree is taken from git into the build folder and writes its own file list. The target fails
-# unless the proof ends in a pass.
-EQUIV_KEYSTORE_REF ?= 527d1a5
-EQUIV_KEYSTORE_DIR := $(BUILD)/equiv/keystore
+# The split of the key store into units of its own moved no cycle at its ports. It is proved by
+# taking the key store of the split's commit (EQUIV_KEYSTORE_SPLIT) and of the commit before it
+# (EQUIV_KEYSTORE_REF) from git into the build folder, where each tree writes its own file list.
+# The split key store is synthesized on its macros with the inner stages of synthesis, and its
+# netlist is proved equal to the earlier RTL. The target fails unless the proof ends in a pass.
+EQUIV_KEYSTORE_REF   ?= 527d1a5
+EQUIV_KEYSTORE_SPLIT ?= ff9e4d6
+EQUIV_KEYSTORE_DIR   := $(BUILD)/equiv/keystore
 
 .PHONY: equiv-keystore-split
-equiv-keystore-split: $(BUILD)/lists/keystore.elab.f
-	rm -rf $(EQUIV_KEYSTORE_DIR) && mkdir -p $(EQUIV_KEYSTORE_DIR)/ref
+equiv-keystore-split:
+	rm -rf $(EQUIV_KEYSTORE_DIR) && mkdir -p $(EQUIV_KEYSTORE_DIR)/ref $(EQUIV_KEYSTORE_DIR)/split
 	git archive $(EQUIV_KEYSTORE_REF) | tar -x -C $(EQUIV_KEYSTORE_DIR)/ref
-	$(MAKE) --no-print-directory -C $(EQUIV_KEYSTORE_DIR)/ref BUILD=build build/lists/keystore.elab.f
-	sed 's,^,$(abspath $(EQUIV_KEYSTORE_DIR))/ref/,' $(EQUIV_KEYSTORE_DIR)/ref/build/lists/keystore.elab.f \
-	  > $(EQUIV_KEYSTORE_DIR)/ref.f
-	$(call synth_top,srg_keystore,$<,syn/srg_keystore.sdc,$(EQUIV_KEYSTORE_DIR)/synth,$(call \
-	  cfg_literal,default),$(SRAM_MACROS),,$(EQUIV_KEYSTORE_DIR)/synth/stages)
+	git archive $(EQUIV_KEYSTORE_SPLIT) | tar -x -C $(EQUIV_KEYSTORE_DIR)/split
+	for tree in ref split; do \
+	  $(MAKE) --no-print-directory -C $(EQUIV_KEYSTORE_DIR)/$$tree BUILD=build \
+	    build/lists/keystore.elab.f && \
+	  sed "s,^,$(abspath $(EQUIV_KEYSTORE_DIR))/$$tree/," \
+	    $(EQUIV_KEYSTORE_DIR)/$$tree/build/lists/keystore.elab.f > $(EQUIV_KEYSTORE_DIR)/$$tree.f \
+	  || exit 1; done
+	$(call synth_top,srg_keystore,$(EQUIV_KEYSTORE_DIR)/split.f,syn/srg_keystore.sdc,$(strip \
+	  $(EQUIV_KEYSTORE_DIR))/synth,$(call cfg_literal,default),$(SRAM_MACROS),,$(strip \
+	  $(EQUIV_KEYSTORE_DIR))/synth/stages)
 	$(call equiv_unit,$(EQUIV_KEYSTORE_DIR)/proof,srg_keystore,$(EQUIV_KEYSTORE_DIR)/ref.f,$(call \
 	  cfg_literal,default),$(EQUIV_KEYSTORE_DIR)/synth/srg_keystore.v,$(strip \
 	  $(EQUIV_KEYSTORE_DIR)/synth/stages),$(MACRO_MODELS))

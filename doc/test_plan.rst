@@ -632,14 +632,15 @@ bursts and two descriptor reads at one beat every three cycles. The bound has th
 Key store split
 ~~~~~~~~~~~~~~~
 
-``make equiv-keystore-split`` proves the key store, which is made of units of its own (record
-table and claims, overlap test, owner-change search, zeroization engine and RAM access), equal to
-its single-module form of commit 527d1a5 (``EQUIV_KEYSTORE_REF``), whose tree is taken from git
-into the build folder. The present key store is synthesized at the default build with its inner
-stages, and the equivalence checker proves it against the reference RTL sequentially, with the
-registers free rather than paired by name and unknown reference values taken as don't-care. The
-proof covers the split alone. The later change of the claim cycle (review case L21) moves logic
-across registers and is covered by the key store's tests and proofs instead.
+``make equiv-keystore-split`` proves the key store of commit ff9e4d6 (``EQUIV_KEYSTORE_SPLIT``),
+which split it into units of its own (record table and claims, overlap test, owner-change search,
+zeroization engine and RAM access), equal to its single-module form of commit 527d1a5
+(``EQUIV_KEYSTORE_REF``). Both trees are taken from git into the build folder. The split key store
+is synthesized at the default build with its inner stages, and the equivalence checker proves it
+against the earlier RTL sequentially, with the registers free rather than paired by name and
+unknown reference values taken as don't-care. The proof covers the split alone. The later change
+of the claim cycle (review case L21) moves logic across registers and is covered by the key
+store's tests and proofs instead.
 
 Coverage
 --------
