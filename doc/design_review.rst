@@ -488,10 +488,11 @@ it runs outside CI, in which case the long target is named.
        1.23 ns (1.42 ns) for the RTL of commit 527d1a5. Outside CI, ``make pnr`` at commit
        c6fcc05 meets slow-corner setup with +0.489 ns.
    * - L21
-     - The key store's claim cycle set the grant, busy and overlap bits of the lookup answer from
-       512-way multiplexers of the record table at the requested slot, the claim length's adder,
-       the zeroization range test and the range tests of that cycle's grant and install. The
-       fourth layout missed slow-corner setup by 0.01 ns at the overlap bit (``lookup_q[11]``).
+     - The key store's claim cycle set the grant and busy bits of the lookup answer from 512-way
+       multiplexers of the record table at the requested slot, the claim length's adder and the
+       zeroization range test, and the overlap bit from the range tests of that cycle's grant and
+       install. The fourth layout missed slow-corner setup by 0.01 ns at the grant bit
+       (``lookup_q[11]``).
      - minor
      - The requested slot's valid bit, use count and length are read in the request cycle, as the
        table update of that cycle writes them, and the range tests of the grant and install that

@@ -118,10 +118,10 @@ Every figure below names the make target that measured it.
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow` | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,559/2,623), 98.6% of branches (1,728/1,752), 52 of 52 cover points, at commit b166dff | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.07 ns beyond it (synthesis estimate of the layout); the latest path runs from the key store's `grant_slot_q` to the key generator's `index_q`, the same path to other bits of `index_q` keeps 0.22 ns, and the path from a core's operand RAM macro to the RSA sequencer's `top_bit_q` 0.25 ns; 1,243,141 cells, 129,194 registers, 22.9 mm², at commit b5ff026 | `make synth` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.01 ns beyond it (synthesis estimate of the layout); the latest path runs from a core's operand RAM macro to the RSA sequencer's `top_bit_q`, the next from a result RAM macro to the quotient unit (0.25 ns) and the validator's window check (0.31 ns); 1,244,070 cells, 129,185 registers, 22.9 mm², at commit 8db9228 | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.008 ns beyond it (synthesis estimate), 50,162 cells | `make synth-sched SYNTH_MARGIN=0.5` |
-| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.03 ns beyond it (estimate of the layout), the latest paths from the owner change's `cover_header_q` to `valid_q` and from the lookup request to the registered overlap groups, 123,746 cells, 10,469 registers, at commit d719c4e | `make synth-keystore SYNTH_MARGIN=0.5` |
+| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets 96 MHz but misses the 0.5 ns margin by 0.06 ns (estimate of the layout) on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, whose delays the unit's own constraints set; 127,742 cells, 10,470 registers, at commit 3a344be | `make synth-keystore SYNTH_MARGIN=0.5` |
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 106,486 cells, 14,023 registers, at commit bdd5482 | `make synth-qmgr SYNTH_MARGIN=0.5` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
@@ -129,10 +129,11 @@ Every figure below names the make target that measured it.
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it), within the bound beside RSA-2048, and 158 cycles after its request reached the scheduler beside RSA-4096 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
-| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | at commit b5ff026: 620,618 cells and 11 SRAM macros on a 4.77 mm die, all 621,190 nets routed, 0 router DRC, power grid connected, slow corner setup -0.019 ns (missed) and hold +0.220 ns, fast corner setup +2.630 ns and hold -0.101 ns (missed); the best fast-corner hold so far is -0.038 ns, at commit 611f816 | `make pnr` |
-| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit b5ff026: routed against synthesized (98 s) and synthesized against RTL with unknown RTL values as don't-care (2,231 s), 39 minutes in all at 11.6 GB | `make pnr-equiv` |
-| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit b5ff026 (27 checks each) | `make pnr-gate` |
-| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit b5ff026 | `make pnr-reset-check` |
+| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit c6fcc05 (the design and constraints of 8db9228): 672,741 cells and 11 SRAM macros on a 4.78 mm die, all 673,356 nets routed, 0 router DRC, power grid connected, slow corner setup +0.489 ns and hold +0.572 ns, fast corner setup +3.173 ns and hold +0.308 ns; 27 minutes on two processors at 7.7 GB | `make pnr` |
+| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit c6fcc05: routed against synthesized, register by register (24 s), and synthesized against RTL with unknown RTL values as don't-care (758 s), 13 minutes in all at 12.9 GB | `make pnr-equiv` |
+| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit c6fcc05 (27 checks each) | `make pnr-gate` |
+| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit c6fcc05 | `make pnr-reset-check` |
+| Key store split into units proved equal to its single-module form | proved | proved sequentially, registers free, at the default build: the split of commit ff9e4d6 against commit 527d1a5, in 716 s of proof and 13 minutes in all at 3.2 GB, run at commit 4f3edba | `make equiv-keystore-split` |
 
 Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
 are measured by `make test-core-ecc`, P-384 and P-521 by `make test-core-ecc-full`.
