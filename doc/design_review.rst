@@ -426,8 +426,8 @@ it runs outside CI, in which case the long target is named.
        owner-change and zeroization tests of ``test-top`` cover the change. ``make
        synth-keystore SYNTH_MARGIN=0.5`` at commit d719c4e meets the margin with 0.07 ns to
        spare. ``make pnr`` at commit b5ff026 misses slow-corner setup by 0.01 ns at the
-       overlap bit of the lookup answer, which the claim cycle sets, and by 0.02 ns in the
-       register file (README, Known issues).
+       grant bit of the lookup answer, which the claim cycle sets (case L21), and by 0.02 ns in
+       the register file (case L20).
    * - L17
      - The full synthesis of the default build at commit 611f816 misses 96 MHz by 0.29 ns by the
        estimate on the validator's window check, from ``part_q`` through the multiplexer of the
