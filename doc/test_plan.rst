@@ -103,7 +103,8 @@ random. ``srg_qmgr_read_order_props`` checks ``last_granted`` and ``burst_after_
 tracker flags as the busy IDs (``listed_tracked``).
 
 The key store's testbench runs ``records_apart`` over all 512 slots, and the key store asserts
-``a_engine_spares_users`` and ``a_owner_after_job_zero`` itself. A range whose zeroization reports
+``a_engine_spares_users`` (in ``srg_keystore``) and ``a_owner_after_job_zero`` (in its zeroization
+engine, ``srg_keystore_engine``) itself. A range whose zeroization reports
 OK is zeroed in the checker's copy, so every later read checks what the zeroization wrote.
 
 Top-level checks
