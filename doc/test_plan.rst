@@ -884,19 +884,21 @@ Target outside CI             Runs
 Times
 ~~~~~
 
-The figures are those of the release commit's ``.ci/run`` on a clean clone with an empty ``HOME``
-on idle processors.
+The figures are those of ``.ci/run`` on a clean clone with an empty ``HOME``. The run on eight
+processors (commit 8168f97) had the machine to itself. The run pinned to processors 0 and 1
+(commit 8db9228) ran beside other work on processors 2 to 7, and was stopped after 6,100 s in
+``make test``.
 
 =================  ============================  ============================
 Step               Wall s, eight processors      Wall s, two processors
 =================  ============================  ============================
-``make test``      —                             —
-``make formal``    —                             —
-``make mutants``   —                             —
-``make lint``      —                             —
-``make elab``      —                             —
-``make coverage``  —                             —
-whole run          —                             —
+``make test``      1,427                         stopped
+``make formal``    450                           1,244
+``make mutants``   216                           1,536
+``make lint``      404                           619
+``make elab``      4                             5
+``make coverage``  1                             not run
+whole run          1,431 (processor 10,349)      stopped after 6,100
 =================  ============================  ============================
 
 Every simulation, coverage build and run and mutant row keeps its wall and processor seconds in a

@@ -93,8 +93,9 @@ test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make tes
 `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make synth`
 (and the unit targets `make synth-mmul`, `synth-sched`, `synth-keystore`, `synth-qmgr`,
 `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
-`make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc` and
-the stage proofs of the completion bound `make formal-qmgr-completion`. The flooding run (`make
+`make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc`, the
+key store's split proof `make equiv-keystore-split` and the stage proofs of the completion bound
+`make formal-qmgr-completion`. The flooding run (`make
 perf-flood`) is part of `make test`, while the signature rate and fairness runs take over 13
 minutes of processor time each and stay outside CI (`doc/test_plan.rst`, section CI). `make
 coverage` alone makes the Verilator builds and runs that `make test` would make, and reuses those
@@ -108,15 +109,15 @@ Every figure below names the make target that measured it.
 | --- | --- | --- | --- |
 | 1,024-bit Montgomery product, 8 PEs | at most 170 cycles | 164 cycles | `make test-mmul` |
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
-| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,693 cycles; 721.4 after the first four completions) | `make perf-sign` |
-| Shares for weights 1:2:4:8 over 3 million cycles, mixed job sizes | within 5% | 0.0693, 0.1374, 0.2684, 0.5250 (+3.93%, +3.04%, +0.63%, -1.57% of the weighted share) | `make perf-fair` |
-| Light-load job start after the first core frees | at most 200 cycles | every one of 67 light-load jobs within the bound, the latest 8 cycles after the first core freed | `make perf-fair` |
+| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit 8db9228 | `make perf-sign` |
+| Shares for weights 1:2:4:8 over 3 million cycles, mixed job sizes | within 5% | 0.0695, 0.1381, 0.2666, 0.5257 (+4.29%, +3.56%, -0.01%, -1.42% of the weighted share), at commit 8db9228 | `make perf-fair` |
+| Light-load job start after the first core frees | at most 200 cycles | every one of 70 light-load jobs within the bound, the latest 8 cycles after the first core freed, at commit 8db9228 | `make perf-fair` |
 | Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
-| The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal to the cost table | `make test-core-full` |
-| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function | `make test-core-ecc-full` |
-| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow` | `make test-divstep-long` |
-| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,559/2,623), 98.6% of branches (1,728/1,752), 52 of 52 cover points, at commit b166dff | `make coverage` |
+| The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal over every job and to the cost table (first and second halves 234,968 and 278,609 cycles at 2,048 bits, 1,486,772 and 1,649,313 at 4,096 bits), at commit 8db9228 | `make test-core-full` |
+| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit 8db9228 | `make test-core-ecc-full` |
+| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow`, at commit 8db9228 | `make test-divstep-long` |
+| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,553/2,615), 98.6% of branches (1,740/1,764), 52 of 52 cover points, at commit 8168f97 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.01 ns beyond it (synthesis estimate of the layout); the latest path runs from a core's operand RAM macro to the RSA sequencer's `top_bit_q`, the next from a result RAM macro to the quotient unit (0.25 ns) and the validator's window check (0.31 ns); 1,244,070 cells, 129,185 registers, 22.9 mm², at commit 8db9228 | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
@@ -127,8 +128,8 @@ Every figure below names the make target that measured it.
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (`doc/test_plan.rst`, Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
-| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,024 and 20,838,474 cycles, 8 candidates each | `make test-top-keygen-long` |
-| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it), within the bound beside RSA-2048, and 158 cycles after its request reached the scheduler beside RSA-4096 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
+| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,074 and 20,838,524 cycles, 8 candidates each, at commit 8db9228 | `make test-top-keygen-long` |
+| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096, at commit 8db9228 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
 | Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit c6fcc05 (the design and constraints of 8db9228): 672,741 cells and 11 SRAM macros on a 4.78 mm die, all 673,356 nets routed, 0 router DRC, power grid connected, slow corner setup +0.489 ns and hold +0.572 ns, fast corner setup +3.173 ns and hold +0.308 ns; 27 minutes on two processors at 7.7 GB | `make pnr` |
 | Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit c6fcc05: routed against synthesized, register by register (24 s), and synthesized against RTL with unknown RTL values as don't-care (758 s), 13 minutes in all at 12.9 GB | `make pnr-equiv` |
 | Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit c6fcc05 (27 checks each) | `make pnr-gate` |
@@ -149,32 +150,85 @@ Other costs are in `doc/cost.rst`: an RSA-2048 CRT signature holds cores for 513
 512-bit Miller-Rabin round 60,968, and a 2,048-bit inversion on the divstep engine takes 37,410
 cycles (`make test-divstep`).
 
+## Release runs
+
+The long targets were run on commit 8db9228, the layout targets on commit c6fcc05, whose design,
+constraints and layout settings are those of 8db9228. Wall times are those of runs that shared
+the machine with each other.
+
+| Target | Result | Wall time |
+| --- | --- | --- |
+| `make perf-sign` | passed, 724.4 signatures a second | 441 s |
+| `make perf-fair` | passed, every share within 5%, 70 light-load jobs within the bound | 341 s |
+| `make test-core-full` | passed, 3,938 checks | 826 s |
+| `make test-core-ecc-full` | passed, 423 of 423 jobs | 1,482 s |
+| `make test-divstep-long` | passed, 101 checks | 3 s |
+| `make test-top-keygen-long` | passed, 7 tests | 1,296 s |
+| `make test-top-keygen-full` | passed, 13 tests and the model's checks | 560 s |
+| `make test-top-ecc-full` | passed, 19 tests and the model's checks | 2,934 s |
+| `make test-top-full` | not finished: stopped after 2,859 s with all 70 of its simulator tests passed and 19 of its 21 Verilator runs passed, so `test-top-verilator` gave no verdict | 2,859 s |
+| `make test-top-sweep` | not finished: stopped after 1,237 s with 30 of its 85 tests passed and none failed (all 17 on the minimum build, 13 on the layout build), the two_pe, half_bits and default builds not started | 1,237 s |
+| `make coverage`, `make formal` | passed in CI at commit 8168f97: 97.6% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks | 1 s and 450 s |
+| `make synth` | passed, 96 MHz met with the 0.5 ns margin and 0.01 ns beyond it | 339 s |
+| `make pnr` | passed, both corners met | 1,600 s on two processors |
+| `make pnr-equiv` | proved | 784 s |
+| `make pnr-gate` | passed on the routed and the synthesized netlist, 27 checks each | under a minute each |
+| `make pnr-reset-check` | passed on the routed and the synthesized netlist | under a minute each |
+| `make pnr-gds` | GDS written (1.0 GB) | 283 s |
+| `make pnr-drc` | not run (Known issues) | |
+| `make equiv-keystore-split` | proved, at commit 4f3edba | 754 s |
+
 ## Known issues
 
-- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.07 ns beyond it at commit b5ff026.
+- This commit is a release candidate, not a named release. The layout meets both corners, but
+  of the release runs `make test-top-full` and `make test-top-sweep` did not finish on commit
+  8db9228 (Release runs), and `make pnr-drc` has not run.
+- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.01 ns beyond it at commit 8db9228.
   The estimate moves by 0.1 ns between changes and by up to 0.8 ns between a unit alone and the
   whole design, so the margin is thin.
-- `make pnr` at commit b5ff026 routes all 621,190 nets with no router DRC violation, but misses
-  slow-corner setup by 0.019 ns and fast-corner hold by 0.101 ns, so the layout target is missed.
-  The commits after b5ff026 change the key store and have not been laid out.
-- At the slow corner the register file's `read_q[0]` (-0.02 ns) and the key store's
-  `lookup_q[11]` (-0.01 ns) miss setup in that layout.
-- Outputs of `m_axi_araddr_o` miss fast-corner hold by up to 0.10 ns in that layout, because its
-  port delays were taken from the clock tree of commit 611f816 and the router's hold repair did
-  not add the delay.
-- The port delays are now given against two clock pins of the engine's own tree
-  (`syn/srg_top.sdc`), but no layout has been made with them. Each layout's clock latency report
-  must be compared with those pins, because a check is off by the difference where another sink
-  is earlier or later.
-- `make pnr-equiv`, `make pnr-gate` and `make pnr-reset-check` pass on the layout of commit
-  b5ff026, whose timing misses. `make pnr-gds` has not been run on it, and `make pnr-drc` has no
-  result on any layout of this design, because the deck's extra rules alone would need about 8 to
-  18 hours. LVS has not been run, because the flow has no LVS step for this PDK and the SRAM
-  macros have no netlists.
-- CI misses its aim of 75 minutes on two processors and near 30 on eight. The `.ci/run` of commit
-  b166dff passed in 3,258 s of wall time and 20,182 s of processor time beside other runs. The
-  16,990 s of processor time of the `.ci/run` of commit e0d7ace need at least 142 minutes on two
-  processors (Test plan, section CI).
+- `make synth-keystore SYNTH_MARGIN=0.5` misses the 0.5 ns margin by 0.06 ns at commit 3a344be, on
+  the path from `job_zero_req_i` to `job_zero_ready_o`, whose port delays the unit's own
+  constraints assume. In the layout and the full synthesis that path meets its margin.
+- The layout repairs setup to 0.25 ns and hold to 0.3 ns, and repairs once more after detailed
+  routing on extracted wires (`pnr/config.mk`). The hold margin cost 59,580 hold buffers in the
+  layout of commit c6fcc05. It was chosen because a margin of 0.2 ns, before the repair on
+  extracted wires existed, left a fast-corner hold miss of 0.10 ns. A smaller margin with that
+  repair has not been tried.
+- The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`).
+  In the layout of commit c6fcc05 the registers' clock arrives between 1.710 and 1.866 ns at the
+  slow corner and between 0.827 and 0.935 ns at the fast corner. Both reference pins lie inside
+  that range: at the slow corner both arrive at 1.723 ns (0.013 ns after the earliest register,
+  0.143 ns before the latest), and at the fast corner at 0.873 and 0.888 ns (0.046 and 0.061 ns
+  after the earliest register, 0.062 and 0.047 ns before the latest). A port check is off by up
+  to these differences, which are smaller than every port's slack. The SRAM macros' clock pins
+  arrive earlier, down to 0.724 ns (slow) and 0.410 ns (fast) at the queue manager's staging RAM.
+  The reference pins stand for the bus fabric's registers, so they are compared with the ends of
+  our registers, not of the macros.
+- `make pnr-drc` has not been run on the layout of commit c6fcc05, because it needs a machine of
+  its own for hours and this layout, its proofs and the release runs shared one. The deck offers
+  no tiled mode (its run modes are deep and flat). Scaled from small layouts, the deck's extra
+  rules alone need about 8 to 18 hours on two threads. A run of the deck's precheck rules alone
+  (`run_drc.py --precheck_drc`, deep mode, density off) on that GDS, beside other runs, was
+  stopped after 31 minutes at up to 12 GB, still deriving layers before its first rule. LVS has
+  not been run, because the flow has no LVS step for this PDK and the SRAM macros have no
+  netlists.
+- CI meets its aim of near 30 minutes on eight processors and misses its aim of 75 minutes on
+  two. The `.ci/run` of commit 8168f97 on a clean clone with an empty `HOME`, on eight processors
+  that ran nothing else, passed in 1,431 s of wall time and 10,349 s of processor time (`make test`
+  1,427 s, `make formal` 450 s, `make lint` 404 s, `make mutants` 216 s). The `.ci/run` of commit 8db9228, whose
+  CI inputs differ only in the target of the key store's split proof, pinned to processors 0 and 1
+  (`taskset -c 0,1`) while the release runs used processors 2 to 7, was stopped after 6,100 s
+  still in `make test`, with `make formal` (1,244 s), `make mutants` (1,536 s), `make lint`
+  (619 s) and `make elab` passed. The suite's processor time, about 10,300 s, needs over an
+  hour on two processors by itself.
+- `kg_light_load_long` (`make test-top-keygen-long`) counts a dispatch within 40,000 cycles of the
+  P-256 request as within the light-load bound, because its sub-job can be ready no later than
+  that, and does not observe the cycle it was ready. Beside RSA-2048 the sub-job was dispatched
+  5,893 cycles after its request, so the bound itself was not measured there.
+- `test-top-small-fair_rounds`, the fairness run with a private 512-bit Miller-Rabin round in
+  place of each RSA-2,048 job, fails: the partition of weight 1 gets 5.89% less than its share
+  (commit cab5241), because one such round (60,968 core cycles) is more than 5% of that share. It
+  runs in `make test` as a known failure. `perf-fair`'s mix has no Miller-Rabin round.
 - Coverage is measured on the unit testbenches and the two-core top-level coverage set only. The
   top level's ECC, key-generation and performance tests and the other builds run on the
   simulator, which counts no coverage (Test plan, section Coverage).
