@@ -487,9 +487,13 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
 - The host writes descriptors, then writes the new tail to ``SQ_TAIL`` (the doorbell).
 - The block fetches descriptors in ring order. ``SQ_HEAD`` advances when a descriptor has been read
   and validated, so the host may reuse entries behind it. Its operands may still be read later.
+  ``SQ_HEAD`` also advances past a descriptor whose read failed or that lies outside the windows,
+  so fetching after ``RESUME`` goes on with the next entry.
 - Jobs of one partition may complete out of order. Each completion record is written at
-  ``CQ_TAIL``, then ``CQ_TAIL`` advances, then the completion interrupt status bit is set. A record
-  is written only after every result write of its job has its write response.
+  ``CQ_TAIL``, then ``CQ_TAIL`` advances, then the completion interrupt status bit is set. Several
+  records of one partition can be on the bus at once, at consecutive entries from ``CQ_TAIL``, and
+  ``CQ_TAIL`` advances past each when its write has completed. A record is written only after every
+  result write of its job has its write response.
 - The block fetches a descriptor only when the partition has fewer jobs in flight than its quota
   and the completion ring has room for a record for every job in flight plus this one (records in
   the ring + jobs in flight + 2 <= ring size). A completion therefore never waits for ring space.
@@ -1099,7 +1103,8 @@ Requests that meet
    * - ``KEY_ZEROIZE`` of a record that an import or a generation holds
      - ``KEY_STATE``
    * - two owner writes to one slot while the first zeroization runs
-     - the last written owner takes effect when zeroization has finished
+     - the second write answers ``PSLVERR`` and has no effect; the first written owner takes
+       effect when zeroization has finished
    * - ``KEY_ZEROIZE`` of a record in use
      - new jobs on it fail with ``KEY_SLOT``; the zeroization waits for the running ones
    * - ``KEY_ZEROIZE`` of a record in use, then a ``KEY_ZEROIZE`` of an idle record (of any
@@ -1137,6 +1142,9 @@ Requests that meet
      - both are served; the fetch order between them is round robin
    * - health failure while a job that holds its entropy words runs
      - the job runs to completion; only jobs not yet dispatched see ``ENTROPY``
+   * - health failure while a first RSA-CRT half runs and its second half waits for a core
+     - the second half is cancelled, and the job completes once with ``ENTROPY`` when the first
+       half ends, charged the first half's cycles
    * - alarm clear in the cycle a new cause arrives
      - the new cause stays set
 
@@ -1149,8 +1157,8 @@ Global reset
 While ``rst_ni`` is low every port is idle: ``apb_pready_o`` is low, every AXI4-Lite and AXI4 valid
 and ready output is low, ``entropy_ready_o`` is low, interrupts and the alarm are low. Every
 register, table, queue and RAM control takes its reset value. RAM contents are not cleared by reset
-and are never read before being written by a job. The first cycle after ``rst_ni`` rises, every port
-may accept a transfer. The windows are empty, every key slot is unassigned and invalid, every weight
+and are never read before being written by a job. Every port accepts transfers from the
+first cycle after ``rst_ni`` rises. The windows are empty, every key slot is unassigned and invalid, every weight
 is 1, every quota is 8, and every ring is disabled.
 
 Partition reset
@@ -1378,7 +1386,8 @@ Partition page
 
 Each partition's page is 4 KiB at byte offset 4,096 p of the AXI4-Lite port. Reserved bits read as
 zero. An access to an address not listed, or to a partition beyond ``num_partitions``, or to a page
-whose partition is in reset, completes with SLVERR and no effect.
+whose partition is in reset, completes with SLVERR and no effect. A page write takes effect in the
+cycle in which the block raises ``BVALID`` for it, before the host takes the response.
 
 .. list-table::
    :header-rows: 1
