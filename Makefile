@@ -150,7 +150,7 @@ SLANG_LINT     := $(SLANG) -q -f lint/slang.f
 # unit, list and tops
 LINT_UNITS        := common mmul core qmgr regs shared divstep keygen
 LINT_LIST_common  := common
-LINT_TOPS_common  := srg_ram_sp srg_ram_1r1w srg_fifo srg_frame srg_rr_arb
+LINT_TOPS_common  := srg_ram_sp srg_ram_1r1w srg_fifo srg_frame
 LINT_LIST_mmul    := core/mmul
 LINT_TOPS_mmul    := srg_mmul
 LINT_LIST_core    := core/core

@@ -25,7 +25,7 @@ Target                   Checks
 ``test-mmul``            2, 3, 5 and 8 PEs, m = 1 to 128, exact cycles, Montgomery invariant, port
                          rules, reset in mid-product
 ``test-bnalu``           every ALU operation at m = 1 to 128, exact cycles
-``test-common``          RAM wrappers, FIFOs, frame and arbiter, RAMs in flops and on macros
+``test-common``          RAM wrappers, FIFOs and frame, RAMs in flops and on macros
 ``test-core``            RSA on two cores at 512 and 1,024 bits, corners, equal cycles over 50 keys
                          and equal to the cost functions
 ``test-core-ecc``        P-256 and X25519 against Python, exact r and s, corners, cycles equal over

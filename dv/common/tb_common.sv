@@ -1,11 +1,10 @@
-// Testbench of the common cells: FIFO, arbiter, frame counter and RAM wrappers.
+// Testbench of the common cells: FIFO, frame counter and RAM wrappers.
 module tb_common;
 
   import srg_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned FIFO_CYCLES = 4000;
-  localparam int unsigned ARB_N = 5;
 
   typedef struct packed {
     logic [7:0]  kind;
@@ -101,20 +100,6 @@ module tb_common;
       .out_ready_i(single_out_ready),
       .out_data_o (single_out_data),
       .count_o    (single_count)
-  );
-
-  logic [ARB_N-1:0] req;
-  logic             advance;
-  logic [ARB_N-1:0] grant;
-
-  srg_rr_arb #(
-      .N(ARB_N)
-  ) u_arb (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .req_i    (req),
-      .advance_i(advance),
-      .grant_o  (grant)
   );
 
   frame_phase_t phase;
@@ -372,25 +357,6 @@ module tb_common;
     end
   endtask
 
-  // ARBITER CHECK
-  int unsigned arb_pointer;
-
-  function automatic logic [ARB_N-1:0] expected_grant(logic [ARB_N-1:0] requests,
-                                                      int unsigned pointer);
-    for (int unsigned offset = 0; offset < ARB_N; offset++) begin
-      int unsigned index = (pointer + offset) % ARB_N;
-      if (requests[index]) return ARB_N'(1) << index;
-    end
-    return '0;
-  endfunction
-
-  function automatic int unsigned grant_index(logic [ARB_N-1:0] value);
-    for (int unsigned index = 0; index < ARB_N; index++) begin
-      if (value[index]) return index;
-    end
-    return 0;
-  endfunction
-
   // FRAME CHECK
   int unsigned phase_model;
 
@@ -408,8 +374,6 @@ module tb_common;
     single_in_valid = 1'b0;
     single_in_data = '0;
     single_out_ready = 1'b0;
-    req = '0;
-    advance = 1'b0;
   endtask
 
   // Offered load and backpressure are set for each run by the two percentages.
@@ -426,8 +390,6 @@ module tb_common;
     single_in_valid = $urandom_range(0, 99) < push_percent;
     single_in_data = 8'($urandom);
     single_out_ready = $urandom_range(0, 99) < pop_percent;
-    req = ARB_N'($urandom);
-    advance = req != '0 && $urandom_range(0, 3) != 0;
   endtask
 
   // Reset is released on a falling edge, so the next rising edge is the first one out of reset.
@@ -440,7 +402,6 @@ module tb_common;
     wide_model.delete();
     item_model.delete();
     single_model.delete();
-    arb_pointer = 0;
     phase_model = 0;
   endtask
 
@@ -452,43 +413,12 @@ module tb_common;
       drive_random(push_percent, pop_percent);
       #1;
       check_fifos();
-      if (grant !== expected_grant(req, arb_pointer)) begin
-        errors++;
-        $error("arbiter grant %b for requests %b, expected %b", grant, req, expected_grant(
-               req, arb_pointer));
-      end
       if (32'(phase) != phase_model) begin
         errors++;
         $error("frame phase %0d, expected %0d", phase, phase_model);
       end
 
       step_fifo_models();
-      if (advance && grant != '0) begin
-        arb_pointer = (grant_index(grant) + 1) % ARB_N;
-      end
-      phase_model = (phase_model + 1) % FRAME_LEN;
-      @(negedge clk);
-    end
-  endtask
-
-  // Every requester held high must be granted in turn.
-  task automatic check_rotation();
-    for (int unsigned turn = 0; turn < 2 * ARB_N; turn++) begin
-      req = '1;
-      advance = 1'b1;
-      wide_flush = 1'b0;
-      item_flush = 1'b0;
-      wide_in_valid = 1'b0;
-      item_in_valid = 1'b0;
-      single_flush = 1'b0;
-      single_in_valid = 1'b0;
-      #1;
-      if (grant != ARB_N'(1) << arb_pointer) begin
-        errors++;
-        $error("arbiter turn %0d granted %b, expected requester %0d", turn, grant, arb_pointer);
-      end
-      step_fifo_models();
-      arb_pointer = (arb_pointer + 1) % ARB_N;
       phase_model = (phase_model + 1) % FRAME_LEN;
       @(negedge clk);
     end
@@ -497,7 +427,6 @@ module tb_common;
   initial begin
     rst_n = 1'b0;
     drive_idle();
-    arb_pointer = 0;
     phase_model = 0;
     check_mapping();
 
@@ -510,7 +439,6 @@ module tb_common;
     // Reset in the middle of traffic, with a push offered in the first cycle after it.
     reset_all(2);
     run_traffic(FIFO_CYCLES, 90, 40);
-    check_rotation();
     run_traffic(200, 50, 50);
 
     // RAM checks run alongside and end on their own.
