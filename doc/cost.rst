@@ -290,6 +290,15 @@ the header:
 G loads a prime and forms its R^2 inside the test. The three lines of C are the random value, the
 two half exponentiations, the qinv check with Garner recombination, and the check against N.
 
+A key that fails the test leaves C at the jump after the failing compare. When qinv q = 1 mod p
+fails, the test has taken
+
+  C_1 = 3 + 2 a(ZERO, f_f) + x(ENTROPY_IN, 2) + 2 a(CONST, h) + a(LADD, h) + a(COPY, h) +
+  2 (3 x(KEY_IN, e_h) + G + 2 p(h) + 5 a(COPY, h) + 5 + 14 (p(h) + a(COPY, h) + 1) +
+  8 h (5 p(h) + 9)) + 4 x(KEY_IN, e_h) + G + 2 p(h) + a(COPY, h) + a(CMP, h) + 1
+
+and when s^e = x fails, C - 1 (all of C but the return).
+
 RSA_IMPORT
 ~~~~~~~~~~
 
@@ -353,9 +362,18 @@ A job that ends early is refunded to the cycles it used. L then is:
    * - import prime failed its round
      - ``KEY_INVALID``
      - 2 + V + F + I + Z for p, 2 + V + F + 2 I + 1 + Z for q
-   * - consistency test failed
+   * - ``RSA_IMPORT``, qinv q = 1 mod p failed
      - ``KEY_INVALID``
-     - the steps up to the jump after the failing compare, plus Z
+     - 2 + V + F + 2 (I + 1) + C_1 + Z
+   * - ``RSA_IMPORT``, s^e = x failed
+     - ``KEY_INVALID``
+     - 2 + V + F + 2 (I + 1) + C - 1 + Z
+   * - key preparation, qinv q = 1 mod p failed
+     - ``KEY_INVALID``
+     - L_prep up to its C, then C_1 + Z
+   * - key preparation, s^e = x failed
+     - ``KEY_INVALID``
+     - L_prep up to its C, then C - 1 + Z
    * - transfer refused by the key port
      - ``KEY_SLOT``
      - 1 plus the steps run, up to the refused transfer
