@@ -398,6 +398,7 @@ module tb_sched;
   int dispatch_order[$];  // partition * 100 + job id * 2 + second half
   int entry_part[NC];
   int entry_id[NC];
+  longint unsigned done_at[$];  // cycles of core reports
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -465,6 +466,7 @@ module tb_sched;
         if (core_done_valid[core]) begin
           int part;
           int id;
+          done_at.push_back(cycle);
           part = int'(core_done[core].part);
           id   = int'(core_done[core].job_id);
           job_used[part][id] += longint'(core_done[core].used);
@@ -696,6 +698,7 @@ module tb_sched;
     end
     read_queue.delete();
     dispatch_order.delete();
+    done_at.delete();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -778,6 +781,73 @@ module tb_sched;
     end
   endtask
 
+  // LIGHT JOB BESIDE A STAGED BACKLOG
+  // The busy partition's jobs are staged one at a time, each some tens of cycles after the
+  // dispatch of the one before, so its queue runs empty while its jobs hold every core. Their
+  // lengths differ by 1,500 cycles, so the cores free far apart. The light partition's job must
+  // start within 200 cycles of the first core report after it is ready.
+  task automatic light_beside_staged(int busy, int light, int jobs, string name);
+    int unsigned stage_gap = 40;
+    int unsigned light_delay = 1500;
+    longint unsigned limit;
+    longint unsigned stage_at = 0;
+    longint unsigned light_at = 0;
+    longint unsigned ready_at;
+    longint unsigned first_free;
+    int busy_id;
+    int light_id = -1;
+    int sent;
+    reset_all();
+    base_quantum <= cost_t'(4096);
+    repeat (5) @(posedge clk);
+    limit = cycle + 200_000;
+
+    submit(busy, OP_RSA_MODEXP, 6000, 1'b0, 0, busy_id);
+    sent = 1;
+    while ((sent < jobs || light_id < 0 || job_dispatches[light][light_id] == 0)
+           && cycle < limit) begin
+      if (stage_at == 0 && job_dispatches[busy][busy_id] != 0) begin
+        stage_at = job_start_at[busy][busy_id] + longint'(stage_gap);
+        if (light_at == 0) begin
+          light_at = job_start_at[busy][busy_id] + longint'(light_delay);
+        end
+      end
+      if (sent < jobs && stage_at != 0 && cycle >= stage_at) begin
+        submit(busy, OP_RSA_MODEXP, 6000 + 1500 * sent, 1'b0, 0, busy_id);
+        sent++;
+        stage_at = 0;
+      end else if (light_id < 0 && light_at != 0 && cycle >= light_at) begin
+        submit(light, OP_RSA_MODEXP, 1000, 1'b1, 0, light_id);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    if (light_id < 0 || job_dispatches[light][light_id] == 0) begin
+      fail($sformatf("%s: light job of partition %0d not dispatched", name, light));
+    end else begin
+      ready_at = job_ready_at[light][light_id];
+      first_free = 0;
+      foreach (done_at[index]) begin
+        if (first_free == 0 && done_at[index] >= ready_at) begin
+          first_free = done_at[index];
+        end
+      end
+      if (first_free == 0 || first_free > job_start_at[light][light_id]) begin
+        fail($sformatf("%s: light job started at %0d before any core freed", name,
+                       job_start_at[light][light_id]));
+      end else begin
+        $display("tb_sched: %s light job of partition %0d started %0d cycles after a core freed",
+                 name, light, job_start_at[light][light_id] - first_free);
+        if (job_start_at[light][light_id] - first_free > 200) begin
+          fail($sformatf("%s: light job started %0d cycles after the first core freed", name,
+                         job_start_at[light][light_id] - first_free));
+        end
+      end
+    end
+    wait_idle();
+    check_charges(name);
+  endtask
+
 `ifdef TB_ONE_CORE
   `include "tb_sched_one_core.svh"
 `else
@@ -791,7 +861,8 @@ module tb_sched;
     end
     reset_all();
 `ifdef TB_ONE_CORE
-    test_one_core();
+    if (only == "" || only == "one_core") test_one_core();
+    if (only == "" || only == "light_staged") test_light_staged();
 `else
     if (only == "" || only == "order") test_order();
     if (only == "" || only == "crt_basic") test_crt_basic();
@@ -801,6 +872,7 @@ module tb_sched;
     if (only == "" || only == "second_cancelled") test_second_cancelled();
     if (only == "" || only == "lock") test_lock();
     if (only == "" || only == "light_load") test_light_load();
+    if (only == "" || only == "light_staged") test_light_staged();
     if (only == "" || only == "fairness") test_fairness();
     if (only == "" || only == "subjobs") test_subjobs();
 `endif

@@ -22,3 +22,11 @@ task automatic test_one_core();
   check_charges("one_core");
   finish_test("one_core", errors_at_start);
 endtask
+
+// A light partition beside four staged jobs of the other, in both ring orders.
+task automatic test_light_staged();
+  int errors_at_start = errors;
+  light_beside_staged(0, 1, 4, "light_staged_0");
+  light_beside_staged(1, 0, 4, "light_staged_1");
+  finish_test("light_staged", errors_at_start);
+endtask

@@ -309,6 +309,16 @@ task automatic test_light_load();
   finish_test("light_load", errors_at_start);
 endtask
 
+// LIGHT LOAD BESIDE A STAGED BACKLOG
+// One partition holds all four cores and has a fifth job staged, on both sides of the light
+// partition in ring order.
+task automatic test_light_staged();
+  int errors_at_start = errors;
+  light_beside_staged(0, 5, 7, "light_staged_0");
+  light_beside_staged(6, 2, 7, "light_staged_6");
+  finish_test("light_staged", errors_at_start);
+endtask
+
 // FAIRNESS
 // Four backlogged partitions with weights 1:2:4:8 and mixed jobs. Core-cycles are counted at
 // the cores after a warm-up, and each share must be within 5% of its weight's share.
