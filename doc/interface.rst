@@ -970,7 +970,7 @@ word of one job's result is therefore left for the next job that takes the slot.
 Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` times
 ``BASE_QUANTUM``. At each dispatch opportunity the scheduler serves, in this order:
 
-#. a partition that has just become backlogged after being idle, if its deficit is not negative;
+#. a newly backlogged partition, if its deficit is not negative;
 #. a pending second half of an RSA-CRT job, whatever its partition's deficit;
 #. round robin from the partition after the last one served, the first backlogged partition with a
    non-negative deficit.
@@ -978,11 +978,21 @@ Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` t
 When no backlogged partition has a non-negative deficit, every partition, idle or not, gets its
 quantum added in one step, and the deficit is capped at one quantum. The pick is made on frame
 phase 4 and a quantum step on phases 2 to 4, so a debt of several quanta is repaid at up to three
-steps a frame. A partition counts as newly backlogged when a job reaches its empty queue, even while
-an earlier job of it still runs. The round-robin pointer moves only on round-robin dispatches. An idle partition therefore
-banks no credit, while a debt left by its last job is repaid at its weighted rate. A partition whose
-alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other partitions are not
-affected.
+steps a frame. The round-robin pointer moves only on round-robin dispatches. An idle partition
+therefore banks no credit, while a debt left by its last job is repaid at its weighted rate. A
+partition whose alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other
+partitions are not affected.
+
+A partition becomes newly backlogged when a job or a key-generation sub-job reaches its empty queue
+while none of its jobs holds a core or a CRT hand-over entry. A job holds its core from its dispatch
+until the scheduler takes its end report. An RSA-CRT job holds its entry from the dispatch of its
+first half until the job completes, which covers a first half that has ended and a second half that
+is pending. A job that reaches the empty queue in the cycle in which the scheduler takes the end of
+the partition's last holding job does not count, because the hold is still seen in that cycle. The
+queue manager stages a partition's jobs one at a time, so a busy partition's queue runs empty after
+each dispatch, but its next job arrives while earlier ones hold cores and gains no priority. A
+partition that was idle therefore takes the first core to free ahead of partitions that stay
+backlogged, if its deficit is not negative.
 
 An RSA-CRT job runs as two halves on two different cores (on the same core in a one-core build). A
 first half is dispatched only when a CRT hand-over entry is free, and its second half is served with

@@ -157,7 +157,6 @@ module srg_sched
   for (genvar part = 0; part < NumParts; part++) begin : g_head
     assign head_valid[part] = sub_valid_q[part] || queue_head_valid[part];
     assign head[part] = sub_valid_q[part] ? sub_q[part].job : queue_head[part];
-    assign arrive_idle[part] = queue_arrive_idle[part] || sub_arrive[part];
   end
 
   // DEFICITS
@@ -198,6 +197,26 @@ module srg_sched
     assign core_free[core] = core_idle_i[core] && !run_q[core].valid && !done_pending_q[core]
                              && slot_free_i[core] != 2'b00;
   end
+
+  // NEWLY BACKLOGGED
+  // An arrival counts only while none of the partition's jobs holds a core or a CRT record,
+  // because a busy partition's queue runs empty between its staged jobs. The holds are read from
+  // registers, so an arrival in the cycle the last hold ends does not count.
+  logic [NumParts-1:0] holding;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      holding[part] = 1'b0;
+      for (int core = 0; core < NumCores; core++) begin
+        holding[part] |= run_q[core].valid && 32'(run_q[core].part) == part;
+      end
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        holding[part] |= crt_q[entry].valid && 32'(crt_q[entry].job.part) == part;
+      end
+    end
+  end
+
+  assign arrive_idle = (queue_arrive_idle | sub_arrive) & ~holding;
 
   // ELIGIBILITY SNAPSHOT
   // Registered every cycle. Between the snapshot and the dispatch only dispatch itself can take
