@@ -825,7 +825,7 @@ module tb_sched;
     if (light_id < 0 || job_dispatches[light][light_id] == 0) begin
       fail($sformatf("%s: light job of partition %0d not dispatched", name, light));
     end else begin
-      ready_at = job_ready_at[light][light_id];
+      ready_at   = job_ready_at[light][light_id];
       first_free = 0;
       foreach (done_at[index]) begin
         if (first_free == 0 && done_at[index] >= ready_at) begin
@@ -833,14 +833,20 @@ module tb_sched;
         end
       end
       if (first_free == 0 || first_free > job_start_at[light][light_id]) begin
-        fail($sformatf("%s: light job started at %0d before any core freed", name,
-                       job_start_at[light][light_id]));
+        fail($sformatf(
+             "%s: light job started at %0d before any core freed",
+             name,
+             job_start_at[light][light_id]
+             ));
       end else begin
         $display("tb_sched: %s light job of partition %0d started %0d cycles after a core freed",
                  name, light, job_start_at[light][light_id] - first_free);
         if (job_start_at[light][light_id] - first_free > 200) begin
-          fail($sformatf("%s: light job started %0d cycles after the first core freed", name,
-                         job_start_at[light][light_id] - first_free));
+          fail($sformatf(
+               "%s: light job started %0d cycles after the first core freed",
+               name,
+               job_start_at[light][light_id] - first_free
+               ));
         end
       end
     end
