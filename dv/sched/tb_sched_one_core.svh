@@ -1,4 +1,4 @@
-// Scenario of tb_sched on the one-core build, included inside the module.
+// Scenarios of tb_sched on the one-core build, included inside the module.
 
 // Both partitions send CRT signatures and plain jobs. The second half waits for the only core,
 // and a newly backlogged partition must not keep it from running.
