@@ -1,4 +1,4 @@
-// Scenario of tb_sched on the one-core build, included inside the module.
+// Scenarios of tb_sched on the one-core build, included inside the module.
 
 // Both partitions send CRT signatures and plain jobs. The second half waits for the only core,
 // and a newly backlogged partition must not keep it from running.
@@ -21,4 +21,12 @@ task automatic test_one_core();
   check_entries("one_core");
   check_charges("one_core");
   finish_test("one_core", errors_at_start);
+endtask
+
+// A light partition beside four staged jobs of the other, in both ring orders.
+task automatic test_light_staged();
+  int errors_at_start = errors;
+  light_beside_staged(0, 1, 4, "light_staged_0");
+  light_beside_staged(1, 0, 4, "light_staged_1");
+  finish_test("light_staged", errors_at_start);
 endtask
