@@ -22,6 +22,13 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc
+set margin 0
+if {[info exists ::env(SYNTH_MARGIN)] && $::env(SYNTH_MARGIN) ne ""} {
+  set margin $::env(SYNTH_MARGIN)
+}
+if {$margin > 0} {
+  set_clock_uncertainty -setup $margin [all_clocks]
+}
 set_thread_count 2
 synthesize
 write_netlist $outdir/$top.v

@@ -14,10 +14,12 @@ SIM_WRAP ?= tools/sim_run.sh
 sim_run = $(SIM_WRAP) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
 
 # $(call synth_unit,TOP,FILELIST,SDC,OUTDIR): one unit alone at the slow corner, with the log,
-# the netlist and the summary of the layout estimate in OUTDIR
-synth_unit = mkdir -p $(4) && TMPDIR=/tmp $(SYNTH) tools/synth_unit.tcl $(1) $(2) $(3) $(4) \
-  > $(4)/synth.log 2>&1 || { tail -30 $(4)/synth.log; exit 1; }; \
-  grep -E '\[FLOW-04[0-6]\]' $(4)/synth.log
+# the netlist and the summary of the layout estimate in OUTDIR. A synthesis run fails on a missed
+# clock or SYNTH_MARGIN and on a constraint that was not applied (tools/synth_check.sh).
+synth_unit = mkdir -p $(4) && TMPDIR=/tmp SYNTH_MARGIN=$(SYNTH_MARGIN) $(SYNTH) \
+  tools/synth_unit.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1 \
+  || { tail -30 $(4)/synth.log; exit 1; }; \
+  grep -E '\[FLOW-04[0-6]\]' $(4)/synth.log; tools/synth_check.sh $(4)/synth.log $(SYNTH_MARGIN)
 
 # $(call elab_macros,MODEL_FILES): models are trusted, and the macros stay black boxes as in synthesis
 elab_macros = $(foreach file,$(1),--ours $(file)) \
@@ -43,8 +45,7 @@ synth_top = mkdir -p $(4) && TMPDIR=/tmp SYNTH_STAGES_DIR=$(8) SYNTH_MARGIN=$(SY
     sed -n '/^SUMMARY-BEGIN$$/,/^SUMMARY-END$$/p' $(4)/synth.log | sed '1d;$$d'; \
     sed -n '/^ESTIMATE-BEGIN$$/,/^ESTIMATE-END$$/p' $(4)/synth.log | grep -E '^(Module|Path from) '; \
   } > $(4)/summary.txt; \
-  grep -q 'FLOW-040' $(4)/summary.txt || { echo "$(4)/synth.log: no result note" >&2; exit 1; }; \
-  cat $(4)/summary.txt
+  cat $(4)/summary.txt; tools/synth_check.sh $(4)/synth.log $(SYNTH_MARGIN)
 
 # $(call pnr_flow,CONFIG,NETLIST,WORKDIR,TARGETS): OpenROAD-flow-scripts on a synthesized netlist,
 # with laypnr standing in for openroad. The flow's results, reports and logs go to WORKDIR. Two

@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# tools/synth_check.sh LOG MARGIN
+set -u
+log=$1
+margin=${2:-0}
+
+fail() {
+  echo "synthesis failed: $* ($log)" >&2
+  exit 1
+}
+
+[[ -s $log ]] || fail "no log"
+
+# CONSTRAINT WARNINGS
+# A port delay against a reference pin warns once a line and is kept. Any other SDC-002 is a
+# constraint that was dropped.
+dropped=$(grep -F '[SDC-002]' "$log" \
+  | grep -Ev '\] [^ ]+: set_(in|out)put_delay: -reference_pin is read as the clock at that pin$' \
+  | head -1)
+[[ -z $dropped ]] || fail "constraint not applied: ${dropped#*] }"
+
+# RESULT NOTE
+# The margin is a setup uncertainty on every clock, so a met clock in FLOW-040 is a met margin.
+[[ $(grep -c '\[FLOW-040\]' "$log") == 1 ]] || fail "not exactly one result note (FLOW-040)"
+note=$(grep '\[FLOW-040\]' "$log")
+pattern='; the clock of ([0-9.]+) ns is (met with ([0-9.]+) ns to spare|missed by ([0-9.]+) ns),'
+[[ $note =~ $pattern ]] || fail "result note not understood: $note"
+clock=${BASH_REMATCH[1]}
+missed=${BASH_REMATCH[4]}
+[[ -z $missed ]] \
+  || fail "the clock of $clock ns with $margin ns of setup margin is missed by $missed ns"
+[[ $note != *missed* ]] || fail "result note not understood: $note"
