@@ -51,8 +51,9 @@ ci-run-%: FORCE
 
 # Tests that are known to fail stay in the suite. They run beside the others, their outcome is
 # printed, and they do not stop the run. Each one has a line in the known-issues list of
-# README.md. A known failure counts only when the test ran to a failure of its own, so a build
-# error or a missing tool fails the suite.
+# README.md, and beside its list the message of its failed checks (KNOWN_MESSAGE_<target>, a
+# regular expression), their number (KNOWN_CHECKS_<target>) and the simulator's log
+# (KNOWN_LOG_<target>). The rule is given in the test plan (Known failures).
 KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
 
 # Of the performance runs on the default build, the flooding run fits the time of CI and runs
@@ -81,12 +82,15 @@ test: $(TEST_INPUTS) .WAIT $(TEST_FIRST) $(filter-out $(KNOWN_FAILING),$(TESTS))
 	  $(words $(KNOWN_FAILING)) known failures failed as listed"
 
 known-failing-%: FORCE
-	@mkdir -p $(BUILD)/known_failing; log=$(BUILD)/known_failing/$*.log; \
+	@mkdir -p $(BUILD)/known_failing; log=$(BUILD)/known_failing/$*.log; rm -f $(KNOWN_LOG_$*); \
 	  if $(MAKE) --no-print-directory $* > $$log 2>&1; then \
 	    echo "test: $* now passes, take it off the known-failing list"; exit 1; \
-	  elif grep -aqE '$(SIM_RUNTIME_MARK)|[1-9][0-9]* failed' $$log; then \
-	    echo "test: $* fails as listed in the known issues (log $$log)"; \
-	  else tail -20 $$log; echo "test: $* did not run to a verdict (log $$log)"; exit 1; fi
+	  elif test -z "$(KNOWN_LOG_$*)" || ! test -s "$(KNOWN_LOG_$*)"; then \
+	    tail -20 $$log; echo "test: $* left no log of its run"; exit 1; \
+	  elif reason=$$(SIM_RUNTIME_MARK='$(SIM_RUNTIME_MARK)' $(PYTHON) dv/common/known_failure.py \
+	    $(KNOWN_LOG_$*) "$(KNOWN_MESSAGE_$*)" "$(KNOWN_CHECKS_$*)" 2>&1); then \
+	    echo "test: $* fails as listed in the known issues (log $(KNOWN_LOG_$*))"; \
+	  else echo "test: $* $$reason (log $(KNOWN_LOG_$*))"; exit 1; fi
 
 # BUILDS
 # Each shipped build is a value of srg_pkg::srg_cfg_t given to srg_top as CFG: cores, processing

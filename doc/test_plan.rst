@@ -827,12 +827,25 @@ Known failures
 --------------
 
 A test that finds a fault of the design stays in the suite, listed in ``KNOWN_FAILING``
-(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``) and the README's known issues. It runs beside
-the others and counts only when it ran to a failure of its own (a message raised in the run or a
-count of failed checks), so a build error or a missing tool fails the suite, and so does a known
-failure that passes. The list holds ``test-top-small-fair_rounds``, whose partition of weight 1
-gets 5.89% less than its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is
-larger than 5% of that share. The only other check known to fail is the ``read`` task of
+(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``) and the README's known issues. Beside the list,
+each such test has the message of its failed checks as a regular expression
+(``KNOWN_MESSAGE_<target>``), the number of checks that fail (``KNOWN_CHECKS_<target>``) and the
+simulator's log (``KNOWN_LOG_<target>``). It runs beside the others, and it fails as listed only
+when all of the following hold for its log:
+
+- every failed check ("ERROR at cycle N: ...") has the listed message, and there are exactly as
+  many as listed,
+- the test reaches its closing line ("N passed, M failed") with M equal to the listed number,
+- the only message raised in the run, that is the only line above the simulator's mark
+  (``SIM_RUNTIME_MARK``), is the testbench's own verdict (``top: FAIL`` or
+  ``tb_keygen: N errors``).
+
+Any other failed check, failed assertion, watchdog or missing closing line fails the suite, and
+so do a build error, a missing tool, a missing log and a known failure that passes.
+
+The list holds ``test-top-small-fair_rounds``, whose partition of weight 1 gets 5.89% less than
+its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is larger than 5% of that
+share. It fails one check, "a share is more than 5% from its weight's share". The only other check known to fail is the ``read`` task of
 ``make formal-qmgr-completion``, outside CI.
 
 CI

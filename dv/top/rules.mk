@@ -265,3 +265,6 @@ test-top-full: test-top-half_bits-modexp_window
 # of weight 1, holds 5.89% less than its share, because one round of 60,968 core-cycles is more
 # than its quantum can even out over the window. It runs as a known failure.
 TOP_KNOWN_FAILING += test-top-small-fair_rounds
+KNOWN_MESSAGE_test-top-small-fair_rounds := a share is more than 5% from its weight's share
+KNOWN_CHECKS_test-top-small-fair_rounds  := 1
+KNOWN_LOG_test-top-small-fair_rounds     := $(TOP_BUILD)/small_fair_rounds.log
