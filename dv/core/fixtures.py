@@ -409,6 +409,12 @@ def abort_cases(out, bits, draw):
             draw.getrandbits(bits) | (1 << (bits - 1)), modulus, 0)
     probe()
 
+    # an abort 12 cycles into the first write-back of a half's blinding pair, then signatures
+    # with the same record
+    for half in ("first", "second"):
+        add_sign(out, draw.randrange(n), n, d, draw, abort=(half + "_pair", "12"))
+        add_sign(out, draw.randrange(n), n, d, draw)
+
 
 # Directed cases hold Python expressions of constants and powers, so they are evaluated with
 # no names in scope.

@@ -159,6 +159,7 @@ module tb_srg_core;
   int unsigned key_writes[CORES];
   int unsigned key_reads[CORES];
   int unsigned key_refused[CORES];
+  int unsigned key_writes_at_abort[CORES];
   int unsigned ho_writes[CORES];
   int unsigned ho_reads[CORES];
   logic done_seen[CORES];
@@ -436,6 +437,7 @@ module tb_srg_core;
     key_writes[core] = 0;
     key_reads[core] = 0;
     key_refused[core] = 0;
+    key_writes_at_abort[core] = 0;
     ho_writes[core] = 0;
     ho_reads[core] = 0;
     done_seen[core] = 1'b0;
@@ -467,6 +469,9 @@ module tb_srg_core;
         entropy_word[core] <= '0;
       end
       abort[core] <= abort_cycle[core] != 0 && cycle + 1 == abort_cycle[core];
+      if (abort_cycle[core] != 0 && cycle + 1 == abort_cycle[core]) begin
+        key_writes_at_abort[core] = key_writes[core];
+      end
       if (cycle - dispatch_cycle > limit) break;
     end
 
@@ -551,6 +556,17 @@ module tb_srg_core;
     return at;
   endfunction
 
+  // An abort of kind first_pair or second_pair arrives abort_at cycles into the first write-back
+  // of the half's blinding pair.
+  function automatic int take_pair_abort(string kind, int bits);
+    int at = 0;
+    if (abort_kind == kind) begin
+      at = pair_write_start(bits) + abort_at;
+      abort_kind = "";
+    end
+    return at;
+  endfunction
+
   // EARLY ENDS
   // Cycles of a job that ends early. A step lasts its unit's cycles plus the cycle that starts it.
   function automatic int unsigned step_alu(alu_op_e op, int unsigned m);
@@ -563,6 +579,14 @@ module tb_srg_core;
 
   function automatic int unsigned early_cost(int unsigned steps);
     return steps + scrub_cycles(CFG) + 1;
+  endfunction
+
+  // cycles from the dispatch of a CRT half to the step that writes r^e back
+  function automatic int unsigned pair_write_start(int bits);
+    int unsigned m = bits / 32;
+    int unsigned even = 2 * half_words(bits);
+    return 3 + step_xfer(XFER_KEY_IN, m) + step_xfer(XFER_STAGE_IN, m) + step_alu(ALU_CMP, m) +
+        3 * step_xfer(XFER_KEY_IN, even) + QINIT_CYCLES + 1 + 2 * rsa_product(m / 2, CFG.num_pe);
   endfunction
 
   function automatic int unsigned message_range_cost(int bits);
@@ -988,6 +1012,8 @@ module tb_srg_core;
     for (int half = 0; half < 2; half++) begin
       automatic int core = half ? core_second : core_first;
       automatic crt_half_e which = half ? HALF_SECOND : HALF_FIRST;
+      automatic string pair_kind = half ? "second_pair" : "first_pair";
+      automatic logic pair_abort = abort_kind == pair_kind;
       automatic int abort_after;
       context_name = $sformatf("CRT sign %0d, %s half, core %0d, slot %0d, %s", bits,
                                half ? "second" : "first", core, key_slot, status_name);
@@ -1001,7 +1027,8 @@ module tb_srg_core;
       request = new_dispatch(OP_RSA_CRT_SIGN, key_part, bits, 0, 1'b0, key_slot, stage_base, 1,
                              which);
       request.handover = core_id_t'(handover);
-      abort_after = take_abort(half ? "second" : "first", request);
+      abort_after = pair_abort ? take_pair_abort(pair_kind, bits)
+                               : take_abort(half ? "second" : "first", request);
       run_job(core, request, {blind[half]}, words.size(), record_slots(bits), abort_after, report);
       if (last_hung) return;
       account(half ? "sign second" : "sign first", request, report);
@@ -1009,19 +1036,29 @@ module tb_srg_core;
         check("charge of a half aborted in its scrub", MAX_BITS'(report.used),
               MAX_BITS'(request.job.cost));
         continue;
-      end else if (abort_after != 0) begin
+      end else if (abort_after != 0 && !pair_abort) begin
         aborted = 1'b1;
         break;
       end
 
-      check("status", MAX_BITS'(report.status), MAX_BITS'(expected_status));
-      check("result code", MAX_BITS'(report.result), 0);
+      // A half aborted in its first pair write-back still writes r^-1, so its pair is squared
+      // whole and the key stays usable.
+      if (pair_abort) begin
+        checks++;
+        if (key_writes_at_abort[core] == 0 || key_writes_at_abort[core] >= half_words(bits)) begin
+          fail($sformatf("abort after %0d key writes, outside the first pair write-back",
+                         key_writes_at_abort[core]));
+        end
+      end else begin
+        check("status", MAX_BITS'(report.status), MAX_BITS'(expected_status));
+        check("result code", MAX_BITS'(report.result), 0);
+      end
       if (expected_status == ST_KEY_SLOT) begin
         $display("note: %s: refused key access, used %0d, %0d key writes", context_name,
                  report.used, key_writes[core]);
         check("key words written after a refused read", MAX_BITS'(key_writes[core]), 0);
       end
-      if (half == 0 || expected_status != ST_OK) begin
+      if (half == 0 || expected_status != ST_OK || pair_abort) begin
         check("result words written", MAX_BITS'(out_writes[core]), 0);
       end
       if (expected_status == ST_OUT_OF_RANGE) begin
@@ -1030,7 +1067,7 @@ module tb_srg_core;
       end
 
       // the first half leaves s_p in the hand-over entry
-      if (half == 0 && expected_status == ST_OK) begin
+      if (half == 0 && expected_status == ST_OK && !pair_abort) begin
         automatic num_t s_p = model_half_power(message, key.dp, key.p, h);
         for (int i = 0; i < half_words(bits); i++) begin
           check($sformatf("hand-over word %0d", i), MAX_BITS'(ho_mem[handover][i]),
@@ -1057,6 +1094,10 @@ module tb_srg_core;
                   pair_after[prime][part], pair_before[prime][part]);
           end
         end
+      end
+      if (pair_abort) begin
+        aborted = 1'b1;
+        break;
       end
     end
     if (denied_slot >= 0) begin
