@@ -22,7 +22,7 @@ module srg_expseq
     /* verilator lint_off UNUSEDSIGNAL */
     input  dispatch_t    dispatch_i,  // valid with start_i
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         abort_i,     // seen at the next instruction boundary
+    input  logic         abort_i,     // taken at the next boundary the program does not hold
     output logic         busy_o,
     output logic         done_o,      // one cycle
     output status_e      status_o,    // valid with done_o
@@ -106,6 +106,7 @@ module srg_expseq
   logic                        less_q;
   logic                        equal_q;
   logic                        abort_q;
+  logic                        abort_taken;
   logic                        done_q;
   status_e                     status_q;
   result_code_e                result_q;
@@ -118,7 +119,7 @@ module srg_expseq
   pos_t                        scan_zeros;
   pos_t                        scan_length;
 
-  assign scan_start = state_q == ST_RUN && !abort_q && inst.kind == U_SCAN;
+  assign scan_start = state_q == ST_RUN && !abort_taken && inst.kind == U_SCAN;
 
   srg_expseq_scan u_scan (
       .clk_i        (clk_i),
@@ -317,13 +318,17 @@ module srg_expseq
     endcase
   end
 
+  // A held instruction ends a key record update that the one before it started, so the abort
+  // waits for it and a valid record never keeps half an update.
+  assign abort_taken = abort_q && !inst.held;
+
   logic mmul_issue;
   logic alu_issue;
   logic xfer_issue;
 
-  assign mmul_issue = state_q == ST_RUN && !abort_q && inst.kind == U_MMUL;
-  assign alu_issue  = state_q == ST_RUN && !abort_q && inst.kind == U_ALU;
-  assign xfer_issue = state_q == ST_RUN && !abort_q && inst.kind == U_XFER;
+  assign mmul_issue = state_q == ST_RUN && !abort_taken && inst.kind == U_MMUL;
+  assign alu_issue  = state_q == ST_RUN && !abort_taken && inst.kind == U_ALU;
+  assign xfer_issue = state_q == ST_RUN && !abort_taken && inst.kind == U_XFER;
 
   srg_seq_issue #(
       .mmul_req_t(mmul_req_t),
@@ -440,7 +445,7 @@ module srg_expseq
         end
 
         ST_RUN: begin
-          if (abort_q) begin
+          if (abort_taken) begin
             state_q  <= ST_IDLE;
             done_q   <= 1'b1;
             status_q <= ST_FAULT;

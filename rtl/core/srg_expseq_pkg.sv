@@ -193,6 +193,7 @@ package srg_expseq_pkg;
     logic [2:0] off_b;     // transfer offset, multiples of a half-size blob field
     logic       off_bs;    // as off_b, second prime only
     uconst_e    constant;
+    logic       held;      // no abort at the boundary before this instruction
   } uinst_t;
 
   // SIZES OF THE JOB

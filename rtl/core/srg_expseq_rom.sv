@@ -74,6 +74,13 @@ module srg_expseq_rom
     return word;
   endfunction
 
+  function automatic uinst_t op_held(uinst_t word);
+    uinst_t held;
+    held      = word;
+    held.held = 1'b1;
+    return held;
+  endfunction
+
   function automatic uinst_t op_const(ureg_e d, usize_e size, uconst_e source);
     uinst_t word;
     word          = op_blank(U_ALU);
@@ -337,8 +344,10 @@ module srg_expseq_rom
       word_o = op_xfer(XFER_KEY_OUT, RG_R0, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd7, 2'd2, 2'd2,
                        3'd0, 1'b0);
       PC_W'(76):
-      word_o = op_xfer(XFER_KEY_OUT, RG_R1, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd8, 2'd2, 2'd2,
-                       3'd0, 1'b0);
+      word_o = op_held(
+        op_xfer(
+          XFER_KEY_OUT, RG_R1, SZ_HE, 1'b0, 1'b0, 8'd8, 2'd0, 1'b0, 4'd8, 2'd2, 2'd2, 3'd0, 1'b0)
+      );
       PC_W'(77): word_o = op_alu(ALU_COPY, RG_R0, RG_NONE, RG_B4, SZ_H, 1'b0, 1'b0, 8'd0);
       PC_W'(78): word_o = op_alu(ALU_COPY, RG_R1, RG_NONE, RG_B5, SZ_H, 1'b0, 1'b0, 8'd0);
       PC_W'(79):
@@ -891,6 +900,10 @@ module srg_expseq_rom
   a_target_in_program :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       word_o.kind inside {U_JUMP, U_CALL} |-> int'(word_o.imm) < PROGRAM_WORDS);
+
+  a_held_key_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_o.held |-> word_o.kind == U_XFER && xfer_op_e'(word_o.op) == XFER_KEY_OUT);
 
   a_digit_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

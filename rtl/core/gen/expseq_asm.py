@@ -23,9 +23,13 @@ def mmul(op, a='RG_NONE', bb='RG_NONE', d='RG_NONE', size='SZ_M', mod=0, swap=1)
 def alu(op, x='RG_NONE', y='RG_NONE', d='RG_NONE', size='SZ_M', mod=0, swap=0, const=0):
     emit(f"op_alu({op}, {x}, {y}, {d}, {size}, {b(mod)}, {b(swap)}, 8'd{const})")
 
-def xfer(op, r='RG_NONE', size='SZ_M', to_mod=0, mod=0, off=(0, 0, 0, 0, 0, 0), blob=0, blob_second=0):
+# A held transfer runs even when an abort is pending at its boundary. It is the second write of
+# an update to a valid record, which must not stop between its writes.
+def xfer(op, r='RG_NONE', size='SZ_M', to_mod=0, mod=0, off=(0, 0, 0, 0, 0, 0), blob=0, blob_second=0,
+         held=0):
     imm, w, e, h, hs, f = off
-    emit(f"op_xfer({op}, {r}, {size}, {b(to_mod)}, {b(mod)}, 8'd{imm}, 2'd{w}, {b(e)}, 4'd{h}, 2'd{hs}, 2'd{f}, 3'd{blob}, {b(blob_second)})")
+    text = f"op_xfer({op}, {r}, {size}, {b(to_mod)}, {b(mod)}, 8'd{imm}, 2'd{w}, {b(e)}, 4'd{h}, 2'd{hs}, 2'd{f}, 3'd{blob}, {b(blob_second)})"
+    emit(f"op_held({text})" if held else text)
 
 def const(d, size, source):
     emit(f"op_const({d}, {size}, {source})")
@@ -167,8 +171,9 @@ xfer('XFER_KEY_IN', 'RG_B4', 'SZ_HE', off=OWN_RE)
 xfer('XFER_KEY_IN', 'RG_B5', 'SZ_HE', off=OWN_RINV)
 mmul('MMUL_SQR', bb='RG_B4', d='RG_R0', size='SZ_H', swap=0)
 mmul('MMUL_SQR', bb='RG_B5', d='RG_R1', size='SZ_H', swap=0)
+# The pair is written back as one update, so an abort after the r^e write waits for r^-1.
 xfer('XFER_KEY_OUT', 'RG_R0', 'SZ_HE', off=OWN_RE)
-xfer('XFER_KEY_OUT', 'RG_R1', 'SZ_HE', off=OWN_RINV)
+xfer('XFER_KEY_OUT', 'RG_R1', 'SZ_HE', off=OWN_RINV, held=1)
 alu('ALU_COPY', 'RG_R0', d='RG_B4', size='SZ_H')
 alu('ALU_COPY', 'RG_R1', d='RG_B5', size='SZ_H')
 xfer('XFER_KEY_IN', 'RG_R2', 'SZ_HE', off=OWN_R2)
