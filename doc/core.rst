@@ -244,9 +244,12 @@ this, because a request still running would delay the scrub.
 
 An ``abort_i`` pulse is held until the job ends. The sequencer stops at its next instruction
 boundary, which is at most one product away, and the core then scrubs as usual and reports the job
-with ``aborted`` set and the cycles it used. An abort that arrives during the scrub marks the job
-aborted without shortening the scrub. The core clears its abort flag in the report cycle, because
-the sequencer of the next job samples the flag in the dispatch cycle.
+with ``aborted`` set and the cycles it used. A started write-back of a CRT half's blinding pair is
+the exception. Its r^-1 transfer carries the ``held`` bit, so an abort that arrives during the r^e
+write is taken after the r^-1 write, at most two ``XFER_KEY_OUT`` steps of a half-size field
+later (171 cycles each at 4,096 bits), and a valid record never holds half of a pair update. An abort that arrives during
+the scrub marks the job aborted without shortening the scrub. The core clears its abort flag in the
+report cycle, because the sequencer of the next job samples the flag in the dispatch cycle.
 
 RSA programs
 ------------
