@@ -265,3 +265,9 @@ test-top-full: test-top-half_bits-modexp_window
 # of weight 1, holds 5.89% less than its share, because one round of 60,968 core-cycles is more
 # than its quantum can even out over the window. It runs as a known failure.
 TOP_KNOWN_FAILING += test-top-small-fair_rounds
+
+# The light-load bound behind a backlog fetched through the ring, with either partition busy and
+# two job lengths, on the one-core and the default build.
+TOP_TESTS_LIGHT_FETCH := light_fetch_0_150 light_fetch_1_150 light_fetch_0_450 light_fetch_1_450
+TOP_TESTS_DEFAULT += $(TOP_TESTS_LIGHT_FETCH)
+TOP_TESTS_BUILDS += $(addprefix min-,$(TOP_TESTS_LIGHT_FETCH))

@@ -292,6 +292,7 @@ module tb_top;
   `include "tb_top_reset_stages.svh"
   `include "tb_top_writer_wait.svh"
   `include "tb_top_review_cases.svh"
+  `include "tb_top_light_fetch.svh"
 `ifndef TB_NO_LONG_TESTS
   `include "tb_top_review_gaps.svh"
   `include "tb_top_verify_fault.svh"
@@ -486,6 +487,22 @@ module tb_top;
       "reset_stage_end":
       fork
         test_reset_stage_end();
+      join
+      "light_fetch_0_150":
+      fork
+        test_light_fetch(0, 1, 150);
+      join
+      "light_fetch_0_450":
+      fork
+        test_light_fetch(0, 1, 450);
+      join
+      "light_fetch_1_150":
+      fork
+        test_light_fetch(1, 0, 150);
+      join
+      "light_fetch_1_450":
+      fork
+        test_light_fetch(1, 0, 450);
       join
 `ifndef TB_NO_LONG_TESTS
       "perf_sign":

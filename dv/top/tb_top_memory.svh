@@ -99,6 +99,7 @@
   burst_t read_queue[$];
   int     read_beat;
   bit     r_valid_q;
+  longint last_read_beat[NP];  // cycle each partition's last read beat was taken
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -121,6 +122,8 @@
       m_arready <= chance(ready_percent) && read_queue.size() < 16;
 
       if (r_valid_q && m_rready) begin
+        if (owner_of(read_queue[0].addr) >= 0)
+          last_read_beat[owner_of(read_queue[0].addr)] = longint'(cycle);
         read_beat++;
         if (read_beat == read_queue[0].beats) begin
           void'(read_queue.pop_front());
