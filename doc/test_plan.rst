@@ -187,6 +187,10 @@ Test                      Checks
 ``charges``               charge counters against the records and aborted jobs
 ``modexp_window_caps``    ``RSA_MODEXP`` across the window-width caps (below)
 ``modexp_window``         the same at the widest tables and the largest size
+``light_fetch_<b>_<e>``   partition b fills every core with 512-bit modexps of e exponent bits
+                          (150 or 450) through its ring, the other partition's short job 1,500
+                          cycles after the first dispatch must start within 200 cycles of the
+                          first core end after its doorbell and last operand beat
 ========================  ==========================================================================
 
 The window tests run on ``half_bits``, whose operand registers are M = 64 words apart (RSA
@@ -853,8 +857,8 @@ The target is the whole of CI within 75 minutes on two processors and near 30 mi
 Build        Tests in CI
 ===========  =======================================================================================
 two-core     ``TOP_CI_SMALL``
-default      ``smoke``, ``modexp``, ``crt``, ``crt_all``
-min          ``smoke``, ``crt_all``
+default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``
+min          ``smoke``, ``crt_all``, ``light_fetch_*``
 layout       ``crt_all``
 one-core     ``reset_idle``, ``ecc_nonce_p256``
 half_bits    ``modexp_window_caps``
