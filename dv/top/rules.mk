@@ -29,6 +29,12 @@ TOP_TESTS_FULL := public crt malformed cq_fail part_reset part_reset_crt random 
 # 2,048 bits, the default four, eight, eight and 4,096. CI takes the minimum and one-core builds.
 TOP_BUILDS       := min layout two_pe half_bits
 TOP_TESTS_BUILDS := min-smoke min-crt_all layout-crt_all
+
+# The light-load bound behind a backlog fetched through the ring, with either partition busy and
+# two job lengths, on the one-core and the default build.
+TOP_TESTS_LIGHT_FETCH := light_fetch_0_150 light_fetch_1_150 light_fetch_0_450 light_fetch_1_450
+TOP_TESTS_DEFAULT += $(TOP_TESTS_LIGHT_FETCH)
+TOP_TESTS_BUILDS += $(addprefix min-,$(TOP_TESTS_LIGHT_FETCH))
 TOP_TESTS_SWEEP  := smoke modexp public crt random crt_all part_reset key_isolation \
   composite_import reset_idle part_reset_idle part_reset_read part_reset_write ecc_sign_p256 \
   ecc_verify_p256 ecc_x25519 kg_p256
