@@ -292,6 +292,7 @@ module tb_top;
   `include "tb_top_reset_stages.svh"
   `include "tb_top_writer_wait.svh"
   `include "tb_top_review_cases.svh"
+  `include "tb_top_reset_pair.svh"
 `ifndef TB_NO_LONG_TESTS
   `include "tb_top_review_gaps.svh"
   `include "tb_top_verify_fault.svh"
@@ -486,6 +487,14 @@ module tb_top;
       "reset_stage_end":
       fork
         test_reset_stage_end();
+      join
+      "part_reset_pair":
+      fork
+        test_part_reset_pair(1'b0);
+      join
+      "part_reset_pair_sweep":
+      fork
+        test_part_reset_pair(1'b1);
       join
 `ifndef TB_NO_LONG_TESTS
       "perf_sign":
