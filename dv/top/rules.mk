@@ -265,3 +265,14 @@ test-top-full: test-top-half_bits-modexp_window
 # of weight 1, holds 5.89% less than its share, because one round of 60,968 core-cycles is more
 # than its quantum can even out over the window. It runs as a known failure.
 TOP_KNOWN_FAILING += test-top-small-fair_rounds
+
+# A partition reset at offsets after the dispatch of each CRT half that cover its blinding-pair
+# write-back, each followed by a signature with the same key. CI takes five offsets a half on the
+# two-core, one-core and default builds, and the long target every second cycle from 280 to 360.
+TOP_CI_SMALL += part_reset_pair
+test-top: test-top-one-part_reset_pair test-top-default-part_reset_pair
+
+.PHONY: test-top-reset-pair-long
+test-top-reset-pair-long: $(addsuffix -part_reset_pair_sweep,test-top-small test-top-one \
+  test-top-default)
+test-top-full: test-top-reset-pair-long
