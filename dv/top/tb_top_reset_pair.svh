@@ -115,8 +115,10 @@
     if (keys.size() == 0) return;
     key = keys[key_index(512, 0)];
     other_key = keys[key_index(512, 1)];
-    if (full_sweep) for (int offset = 280; offset <= 360; offset += 2) offsets.push_back(offset);
-    else offsets = '{290, 304, 316, 328, 350};
+    if (full_sweep) begin
+      for (int offset = 280; offset <= 360; offset += 2) offsets.push_back(offset);
+      watchdog_limit = 2 * 250_000 * offsets.size() + 2_000_000;
+    end else offsets = '{290, 304, 316, 328, 350};
 
     // both keys, then one signature of each
     setup_partition(other, 4);
