@@ -274,3 +274,14 @@ TOP_KNOWN_FAILING += test-top-small-fair_rounds
 KNOWN_MESSAGE_test-top-small-fair_rounds := a share is more than 5% from its weight's share
 KNOWN_CHECKS_test-top-small-fair_rounds  := 1
 KNOWN_LOG_test-top-small-fair_rounds     := $(TOP_BUILD)/small_fair_rounds.log
+
+# A partition reset at offsets after the dispatch of each CRT half that cover its blinding-pair
+# write-back, each followed by a signature with the same key. CI takes five offsets a half on the
+# two-core, one-core and default builds, and the long target every second cycle from 280 to 360.
+TOP_CI_SMALL += part_reset_pair
+test-top: test-top-one-part_reset_pair test-top-default-part_reset_pair
+
+.PHONY: test-top-reset-pair-long
+test-top-reset-pair-long: $(addsuffix -part_reset_pair_sweep,test-top-small test-top-one \
+  test-top-default)
+test-top-full: test-top-reset-pair-long

@@ -293,6 +293,7 @@ module tb_top;
   `include "tb_top_writer_wait.svh"
   `include "tb_top_review_cases.svh"
   `include "tb_top_light_fetch.svh"
+  `include "tb_top_reset_pair.svh"
 `ifndef TB_NO_LONG_TESTS
   `include "tb_top_review_gaps.svh"
   `include "tb_top_verify_fault.svh"
@@ -503,6 +504,14 @@ module tb_top;
       "light_fetch_1_450":
       fork
         test_light_fetch(1, 0, 450);
+      join
+      "part_reset_pair":
+      fork
+        test_part_reset_pair(1'b0);
+      join
+      "part_reset_pair_sweep":
+      fork
+        test_part_reset_pair(1'b1);
       join
 `ifndef TB_NO_LONG_TESTS
       "perf_sign":
