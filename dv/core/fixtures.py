@@ -240,60 +240,66 @@ def add_import(out, part, slot, draw, status="ok", abort=None, witness=None):
 
 
 def signing_keys(out, bits, count, draw, corners):
-    record = 1 + 11 * ((bits + 1023) // 1024) + 2 * ((bits + 511) // 512)
     for index in range(count):
-        q_above_p = index % 2 == 1
-        key, p, q, d, e = new_key(bits, q_above_p, draw)
-        n = p * q
-        part = index % 8
-        slot = (index * 37) % (512 - record)
-        add_key(out, bits, p, q, d, e)
-        add_import(out, part, slot, draw)
+        signing_key(out, bits, index, draw, corners)
 
-        # the first key of a size checks the signature of an EMSA-PKCS1-v1_5 block against the
-        # library, the others a random message
-        if index == 0:
-            data = draw.getrandbits(256).to_bytes(32, "big")
-            signature = int.from_bytes(key.sign(data, padding.PKCS1v15(), hashes.SHA256()), "big")
-            message = pkcs1_block(bits, data)
-            if pow(message, d, n) != signature:
-                sys.exit("fixtures: library signature differs from pow")
-            add_sign(out, message, n, d, draw)
+
+# One key of a size, its import and its signatures. The index sets the key's order of primes,
+# partition, slot and cores.
+def signing_key(out, bits, index, draw, corners):
+    record = 1 + 11 * ((bits + 1023) // 1024) + 2 * ((bits + 511) // 512)
+    q_above_p = index % 2 == 1
+    key, p, q, d, e = new_key(bits, q_above_p, draw)
+    n = p * q
+    part = index % 8
+    slot = (index * 37) % (512 - record)
+    add_key(out, bits, p, q, d, e)
+    add_import(out, part, slot, draw)
+
+    # the first key of a size checks the signature of an EMSA-PKCS1-v1_5 block against the
+    # library, the others a random message
+    if index == 0:
+        data = draw.getrandbits(256).to_bytes(32, "big")
+        signature = int.from_bytes(key.sign(data, padding.PKCS1v15(), hashes.SHA256()), "big")
+        message = pkcs1_block(bits, data)
+        if pow(message, d, n) != signature:
+            sys.exit("fixtures: library signature differs from pow")
+        add_sign(out, message, n, d, draw)
+    else:
+        add_sign(out, draw.randrange(n), n, d, draw, core_first=index % 2,
+                 core_second=1 - index % 2)
+
+    if not corners or index >= 2:
+        return
+
+    # message divisible by p, then by q
+    add_sign(out, p * draw.randrange(1, q), n, d, draw)
+    add_sign(out, q * draw.randrange(1, p), n, d, draw)
+
+    # q above p and s_q at or above p
+    if q_above_p:
+        dq = d % (q - 1)
+        for _ in range(20000):
+            message = draw.randrange(n)
+            if pow(message, dq, q) >= p:
+                add_sign(out, message, n, d, draw)
+                break
         else:
-            add_sign(out, draw.randrange(n), n, d, draw, core_first=index % 2,
-                     core_second=1 - index % 2)
+            sys.exit("fixtures: no message with s_q >= p")
 
-        if not corners or index >= 2:
-            continue
+    # range edges
+    add_sign(out, 0, n, d, draw)
+    add_sign(out, n - 1, n, d, draw)
+    add_sign(out, n, n, d, draw, status="out_of_range")
+    add_sign(out, n + 1, n, d, draw, status="out_of_range")
 
-        # message divisible by p, then by q
-        add_sign(out, p * draw.randrange(1, q), n, d, draw)
-        add_sign(out, q * draw.randrange(1, p), n, d, draw)
+    # a slot of N taken from the partition, so both halves are refused at their first read
+    half_slots = (bits + 1023) // 1024
+    out.add("deny", "%d" % (1 + 5 * half_slots + (bits + 511) // 512))
+    add_sign(out, draw.randrange(n), n, d, draw, status="key_slot")
 
-        # q above p and s_q at or above p
-        if q_above_p:
-            dq = d % (q - 1)
-            for _ in range(20000):
-                message = draw.randrange(n)
-                if pow(message, dq, q) >= p:
-                    add_sign(out, message, n, d, draw)
-                    break
-            else:
-                sys.exit("fixtures: no message with s_q >= p")
-
-        # range edges
-        add_sign(out, 0, n, d, draw)
-        add_sign(out, n - 1, n, d, draw)
-        add_sign(out, n, n, d, draw, status="out_of_range")
-        add_sign(out, n + 1, n, d, draw, status="out_of_range")
-
-        # a slot of N taken from the partition, so both halves are refused at their first read
-        half_slots = (bits + 1023) // 1024
-        out.add("deny", "%d" % (1 + 5 * half_slots + (bits + 511) // 512))
-        add_sign(out, draw.randrange(n), n, d, draw, status="key_slot")
-
-        # both halves on one core, as in a one-core build
-        add_sign(out, draw.randrange(n), n, d, draw, core_first=1, core_second=1)
+    # both halves on one core, as in a one-core build
+    add_sign(out, draw.randrange(n), n, d, draw, core_first=1, core_second=1)
 
 
 def add_raw_key(out, bits, e, p, q, dp, dq, qinv):
@@ -440,9 +446,23 @@ def main():
     parser.add_argument("--crt-sizes", default="512,1024,576")
     parser.add_argument("--directed", action="append", default=[])
     parser.add_argument("--full", action="store_true", help="fewer cases, for the long sizes")
+    parser.add_argument("--key-range", metavar="FIRST:END",
+                        help="only keys FIRST to END - 1 of every CRT size, each with one signature")
     args = parser.parse_args()
     draw = random.Random(args.seed)
     out = Writer()
+
+    # Every key of a range has a draw of its own, so a range gives the same keys whichever way
+    # the keys of a size are split between runs.
+    if args.key_range:
+        first, end = (int(field) for field in args.key_range.split(":"))
+        for bits in (int(size) for size in args.crt_sizes.split(",") if size):
+            for index in range(first, end):
+                own = random.Random("keys %d %d %d" % (args.seed, bits, index))
+                signing_key(out, bits, index, own, corners=False)
+        with open(args.output, "w") as handle:
+            handle.write("\n".join(out.lines) + "\nend\n")
+        return
 
     for path in args.directed:
         directed_cases(out, path)
