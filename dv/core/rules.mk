@@ -47,6 +47,39 @@ test-core-full: $(CORE_TB_MODEL).so $(CORE_TB_BUILD)/cases_full.txt $(CORE_TB_SO
 	$(call core_tb_sim,$(CORE_TB_BUILD)/cases_full.txt,$(CORE_TB_BUILD)/sim_full.log); \
 	echo "test-core-full: $$(( $$(date +%s) - start )) s"
 
+# KEYS AT THE LONG SIZES
+# Every key has its own import and one CRT signature, and every import and half of a size must
+# take the cycles of the cost function. A size's keys are split into runs of their own, which
+# make -j runs side by side. Each run must stay under the testbench's cycle limit of 400 million
+# cycles, about 33 keys at 4,096 bits.
+CORE_KEYS_SIZES     := 2048 4096
+CORE_KEYS_2048      ?= 50
+CORE_KEYS_4096      ?= 50
+CORE_KEYS_RUNS_2048 ?= 1
+CORE_KEYS_RUNS_4096 ?= 4
+CORE_KEYS_BUILD     := $(CORE_TB_BUILD)/keys
+CORE_KEYS_SHARDS    := $(foreach bits,$(CORE_KEYS_SIZES),$(addprefix $(bits)-,$(wordlist 1,$(strip \
+  $(CORE_KEYS_RUNS_$(bits))),0 1 2 3 4 5 6 7 8 9)))
+
+core_keys_bits  = $(word 1,$(subst -, ,$(1)))
+core_keys_shard = $(word 2,$(subst -, ,$(1)))
+
+.PHONY: test-core-keys-full $(addprefix test-core-keys-,$(CORE_KEYS_SHARDS))
+$(addprefix test-core-keys-,$(CORE_KEYS_SHARDS)): test-core-keys-%: $(CORE_TB_MODEL).so $(CORE_TB_SOURCES)
+	@mkdir -p $(CORE_KEYS_BUILD); rm -f $(CORE_KEYS_BUILD)/sim_$*.log; \
+	  keys=$(CORE_KEYS_$(call core_keys_bits,$*)); runs=$(CORE_KEYS_RUNS_$(call core_keys_bits,$*)); \
+	  each=$$(( (keys + runs - 1) / runs )); first=$$(( $(call core_keys_shard,$*) * each )); \
+	  end=$$(( first + each < keys ? first + each : keys )); \
+	  echo "test-core-keys-$*: keys $$first to $$(( end - 1 ))"; \
+	  $(CORE_TB_PYTHON) dv/core/fixtures.py $(CORE_KEYS_BUILD)/cases_$*.txt --seed $(CORE_TB_SEED) \
+	    --crt-sizes $(call core_keys_bits,$*) --key-range $$first:$$end
+	@$(call core_tb_sim,$(CORE_KEYS_BUILD)/cases_$*.txt,$(CORE_KEYS_BUILD)/sim_$*.log)
+
+test-core-keys-full: $(addprefix test-core-keys-,$(CORE_KEYS_SHARDS))
+	@python3 dv/core/keys_summary.py $(foreach bits,$(CORE_KEYS_SIZES),--keys $(bits):$(CORE_KEYS_$(bits))) \
+	  $(foreach shard,$(CORE_KEYS_SHARDS),$(CORE_KEYS_BUILD)/sim_$(shard).log) \
+	  | tee $(CORE_KEYS_BUILD)/summary.txt
+
 $(CORE_TB_BUILD)/verilator/Vtb: $(CORE_TB_MODEL).a $(CORE_TB_SOURCES) $(shell cat rtl/core/core.f 2>/dev/null)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(CORE_TB_VERILATOR_FLAGS) -f $(CORE_TB_FILES) --top-module $(CORE_TB_TOP) \
