@@ -90,7 +90,7 @@ def main():
         print("test-core-keys-full: " + problem)
     if problems:
         sys.exit(1)
-    print("test-core-keys-full: %s keys, every import and half equal to the cost function" %
+    print("test-core-keys-full: every import and half equal to the cost function, keys %s" %
           " and ".join("%d at %d bits" % (asked[bits], bits) for bits in sorted(asked)))
 
 
