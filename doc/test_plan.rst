@@ -865,6 +865,9 @@ Target outside CI             Runs
 ============================  ======================================================================
 ``test-core-full``            long cases of the unit tests, also in ``test-core-ecc-full``,
                               ``test-mmul-full`` and ``test-divstep-long``
+``test-core-keys-full``       50 keys at 2,048 and 50 at 4,096 bits, each with its own import and
+                              CRT signature, every import and half equal to the cost function, in
+                              runs side by side (``test-core-keys-<bits>-<run>``)
 ``check-programs``            ECC programs on the word-level model, with ``check-early-ends``
 ``coverage-divstep``          the divstep engine's own coverage
 ``test-top-full``             ``public``, ``crt``, ``malformed``, ``cq_fail``, ``part_reset``,

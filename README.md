@@ -88,9 +88,10 @@ package, `time` and ccache), calls `make -j$(nproc) ci` and prints the wall and 
 of the whole run. Every simulation and Verilator build keeps its wall and processor seconds
 beside its log, and `make ci` lists the slowest steps in `build/ci/steps.txt` (`python3
 dv/coverage/steps.py build` prints the same table for any build folder). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
-Longer runs are separate targets: `make test-core-full`, `make test-core-ecc-full`, `make
-test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`, `make test-top-keygen-long`,
-`make test-divstep-long`, `make test-top-sweep`, `make perf-sign`, `make perf-fair`, `make synth`
+Longer runs are separate targets: `make test-core-full`, `make test-core-keys-full`, `make
+test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`,
+`make test-top-keygen-long`, `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`,
+`make perf-fair`, `make synth`
 (and the unit targets `make synth-mmul`, `synth-sched`, `synth-keystore`, `synth-qmgr`,
 `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
 `make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc`, the
@@ -114,7 +115,7 @@ Every figure below names the make target that measured it.
 | Light-load job start after the first core frees | at most 200 cycles | every one of 70 light-load jobs within the bound, the latest 8 cycles after the first core freed, at commit 8db9228 | `make perf-fair` |
 | Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
-| The same at 2,048 and 4,096 bits | exact | Miller-Rabin, import and both halves equal over every job and to the cost table (first and second halves 234,968 and 278,609 cycles at 2,048 bits, 1,486,772 and 1,649,313 at 4,096 bits), at commit 8db9228 | `make test-core-full` |
+| The same at 2,048 and 4,096 bits | over 50 keys | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit b57b184. Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit 8db9228 | `make test-core-keys-full`, `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit 8db9228 | `make test-core-ecc-full` |
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow`, at commit 8db9228 | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,553/2,615), 98.6% of branches (1,740/1,764), 52 of 52 cover points, at commit 8168f97 | `make coverage` |
@@ -161,6 +162,7 @@ the machine with each other.
 | `make perf-sign` | passed, 724.4 signatures a second | 441 s |
 | `make perf-fair` | passed, every share within 5%, 70 light-load jobs within the bound | 341 s |
 | `make test-core-full` | passed, 3,938 checks | 826 s |
+| `make test-core-keys-full` | passed at commit b57b184, 50 keys at each of 2,048 and 4,096 bits, 47,700 checks | 1,846 s on two processors |
 | `make test-core-ecc-full` | passed, 423 of 423 jobs | 1,482 s |
 | `make test-divstep-long` | passed, 101 checks | 3 s |
 | `make test-top-keygen-long` | passed, 7 tests | 1,296 s |
