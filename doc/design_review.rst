@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L21. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L24. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the make target and test or run that
 covers it. Every target named is part of ``make test`` or ``make formal`` in CI unless the row says
@@ -502,6 +502,42 @@ it runs outside CI, in which case the long target is named.
        against the claim cycle's table, and ``a_overlap_kept``), ``formal-keystore`` (``claim``),
        and the key-record tests of ``test-top`` (``kr_overlap_*``, ``kr_zeroize_beside``).
        Outside CI, ``make pnr`` at commit c6fcc05 meets slow-corner setup with +0.489 ns.
+   * - L22
+     - Each CRT half writes its squared blinding pair back with two key-store transfers, r^e R
+       first and r^-1 R second, and the sequencer took an abort at every instruction boundary.
+       Partition 1 signs with a 512-bit key at slot 64 and is reset 302 to 330 cycles after the
+       first half's dispatch. The abort lands between the two writes, the record keeps r^2e R
+       beside the old r^-1 R, and every later signature with the key ends with ``VERIFY_FAIL``
+       and raises the alarm.
+     - serious
+     - The r^-1 write carries a held bit, and the sequencer takes no abort at the boundary before
+       a held instruction, so a started pair update is finished first. The abort waits at most
+       one more half-size key write (171 cycles at 4,096 bits).
+     - ``test-core`` (aborts ``first_pair`` and ``second_pair`` inside the r^e write, pair checked whole, then a
+       signature on the same record); ``test-top`` (``part_reset_pair`` on the two-core, one-core
+       and default builds). Outside CI, ``make test-top-reset-pair-long`` resets at every second
+       cycle from 280 to 360 after each half's dispatch.
+   * - L23
+     - A partition was newly backlogged whenever a job reached its empty queue. The queue
+       manager stages a busy partition's jobs one at a time, so its queue runs empty after each
+       dispatch and its next job marked it again while the earlier one ran. On the one-core
+       build with four 33,000-cycle jobs of partition 0 queued behind one ring write, partition
+       1's single job started 33,450 cycles after the core freed, behind partition 0's next job.
+     - serious
+     - A job that reaches the empty queue marks its partition newly backlogged only while none of
+       the partition's jobs holds a core or a CRT hand-over entry.
+     - ``test-sched`` (``test_light_staged`` on the one-core and four-core benches, both ring
+       orders); ``test-top`` (``light_fetch_*`` on the one-core and default builds, jobs fetched
+       through the ring, measured from the first core to free)
+   * - L24
+     - The synthesis targets failed only on a tool error or a missing result note. The note
+       reports a missed clock in the same form as a met one, so ``make synth`` passed with the
+       clock missed by 0.79 ns, and a dropped constraint only warned.
+     - serious
+     - The synthesis and unit synthesis targets fail unless the result note reports the clock
+       met with the setup margin applied, and on any dropped constraint other than the expected
+       notes on the port delays' reference pins.
+     - ``make synth`` and the ``synth-*`` targets (outside CI)
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``
