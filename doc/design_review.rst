@@ -513,9 +513,9 @@ it runs outside CI, in which case the long target is named.
      - The r^-1 write carries a held bit, and the sequencer takes no abort at the boundary before
        a held instruction, so a started pair update is finished first. The abort waits at most
        one more half-size key write (171 cycles at 4,096 bits).
-     - ``test-core`` (aborts ``first_pair`` and ``second_pair`` inside the r^e write, pair checked whole, then a
-       signature on the same record); ``test-top`` (``part_reset_pair`` on the two-core, one-core
-       and default builds). Outside CI, ``make test-top-reset-pair-long`` resets at every second
+     - ``test-core`` (aborts ``first_pair`` and ``second_pair`` inside the r^e write, the pair
+       checked whole, then a signature on the same record); ``test-top`` (``part_reset_pair`` on
+       the two-core, one-core and default builds). Outside CI, ``make test-top-reset-pair-long`` resets at every second
        cycle from 280 to 360 after each half's dispatch.
    * - L23
      - A partition was newly backlogged whenever a job reached its empty queue. The queue
