@@ -284,6 +284,15 @@ the machine with each other.
   alarm clear to the cycle of a new cause.
 - A job whose partition is reset while it runs raises no point alarm, even for a genuine point
   fault, and its result is dropped.
+- A partition reset that stops an `RSA_IMPORT` or `ECC_IMPORT` leaves the key words it has already
+  written in the record's slots. The record never becomes valid and the slots stay with the
+  partition, so no job reads them, but they are cleared only by the next import, generation or
+  `KEY_ZEROIZE` over those slots.
+- The top-level light-load tests on the default build (`light_fetch_*`) do not show the fault of
+  review case L23: on the design before its fix the light job started at most 166 cycles after the
+  first core freed, within the bound, with seven jobs of the busy partition fetched. The one-core
+  build's tests and the scheduler's four-core bench (`test_light_staged`, 1,556 cycles before the
+  fix) do show it.
 - The ECC sequencer selects registers by the secret scalar bit, so RAM addresses follow the bits
   while the cycle count does not. Products and ALU operations never overlap, so a P-256 signature
   takes about 9.3 ms at 96 MHz.
