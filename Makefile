@@ -235,9 +235,12 @@ SYNTH_UNITS := u_regs u_qmgr u_keystore u_cores.g_core?0?.u_core.u_expseq
 # Synthesis spends every spare picosecond on area, so a met clock says nothing of the margin. The
 # full build is therefore synthesized with 0.5 ns of setup margin taken from every path, which
 # covers the 0.1 ns by which the estimate moves from one change to the next and leaves room for
-# layout. The layout build is synthesized without it.
+# layout. The layout build is synthesized without it. At the default effort the full build misses
+# the margin by up to 0.4 ns on paths from the cores' RAM macros, so it is synthesized at high
+# effort, which takes about three times as long.
 .PHONY: synth
 synth: SYNTH_MARGIN = 0.5
+synth: SYNTH_EFFORT = high
 synth: $(BUILD)/lists/srg_top.elab.f
 	$(call synth_top,srg_top,$<,syn/srg_top.sdc,$(BUILD)/synth/top,$(call \
 	  cfg_literal,default),$(SRAM_MACROS),$(SYNTH_UNITS))
