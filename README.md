@@ -120,7 +120,7 @@ Every figure below names the make target that measured it.
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow`, at commit 8db9228 | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,553/2,615), 98.6% of branches (1,740/1,764), 52 of 52 cover points, at commit 8168f97 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.01 ns beyond it (synthesis estimate of the layout); the latest path runs from a core's operand RAM macro to the RSA sequencer's `top_bit_q`, the next from a result RAM macro to the quotient unit (0.25 ns) and the validator's window check (0.31 ns); 1,244,070 cells, 129,185 registers, 22.9 mm², at commit 8db9228 | `make synth` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run from the fetch engine's partition register to the fetch status (0.016 ns) and inside the multiplier's quotient unit (0.028 ns); 1,208,252 cells, 129,183 registers, 22.6 mm², at commit b11b3a0 (the design of c92242f). At the default effort the same design misses the margin by 0.41 ns, from a core's operand RAM macro to the RSA sequencer's `top_bit_q` | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.008 ns beyond it (synthesis estimate), 50,162 cells | `make synth-sched SYNTH_MARGIN=0.5` |
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets 96 MHz but misses the 0.5 ns margin by 0.06 ns (estimate of the layout) on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, whose delays the unit's own constraints set; 127,742 cells, 10,470 registers, at commit 3a344be | `make synth-keystore SYNTH_MARGIN=0.5` |
@@ -171,7 +171,7 @@ the machine with each other.
 | `make test-top-full` | not finished: stopped after 2,859 s with all 70 of its simulator tests passed and 19 of its 21 Verilator runs passed, so `test-top-verilator` gave no verdict | 2,859 s |
 | `make test-top-sweep` | not finished: stopped after 1,237 s with 30 of its 85 tests passed and none failed (all 17 on the minimum build, 13 on the layout build), the two_pe, half_bits and default builds not started | 1,237 s |
 | `make coverage`, `make formal` | passed in CI at commit 8168f97: 97.6% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks | 1 s and 450 s |
-| `make synth` | passed, 96 MHz met with the 0.5 ns margin and 0.01 ns beyond it | 339 s |
+| `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it | 1,093 s of processor time |
 | `make pnr` | passed, both corners met | 1,600 s on two processors |
 | `make pnr-equiv` | proved | 784 s |
 | `make pnr-gate` | passed on the routed and the synthesized netlist, 27 checks each | under a minute each |
@@ -185,9 +185,12 @@ the machine with each other.
 - This commit is a release candidate, not a named release. The layout meets both corners, but
   of the release runs `make test-top-full` and `make test-top-sweep` did not finish on commit
   8db9228 (Release runs), and `make pnr-drc` has not run.
-- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.01 ns beyond it at commit 8db9228.
-  The estimate moves by 0.1 ns between changes and by up to 0.8 ns between a unit alone and the
-  whole design, so the margin is thin.
+- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it only at high
+  effort. At the default effort the same design misses the margin by 0.41 ns (by 0.09 ns less
+  than the margin), on paths from the cores' operand RAM macros to the RSA sequencer's exponent
+  scan and digit registers and on the validator's window check. The estimate moves by up to
+  0.4 ns between changes and by up to 0.8 ns between a unit alone and the whole design, so the
+  margin is thin.
 - `make synth-keystore SYNTH_MARGIN=0.5` misses the 0.5 ns margin by 0.06 ns at commit 3a344be, on
   the path from `job_zero_req_i` to `job_zero_ready_o`, whose port delays the unit's own
   constraints assume. In the layout and the full synthesis that path meets its margin.
