@@ -105,9 +105,9 @@ $(TOP_PERF_FIXTURES): dv/top/top_fixtures.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/top/top_fixtures.py $@ --seed $(TOP_SEED) --perf
 
-# $(call top_perf,TEST,NAME): one run on the default build, its figures printed from the log
+# $(call top_perf,TEST,NAME[,ARGS]): one run on the default build, its figures taken from the log
 top_perf = $(call sim_run,$(TOP_FILES),tb_top,$(TOP_SEED),+define+TB_DEFAULT_CFG $(SIM_DPI_LIB) \
-  $(TOP_TLM_LIB) +test=$(1) +fixtures=$(TOP_PERF_FIXTURES) $(TOP_SIM_ARGS)) \
+  $(TOP_TLM_LIB) +test=$(1) +fixtures=$(TOP_PERF_FIXTURES) $(3) $(TOP_SIM_ARGS)) \
   > $(TOP_BUILD)/perf_$(1).log 2>&1 \
   || { grep -h "^$(2):\|ERROR" $(TOP_BUILD)/perf_$(1).log | head -20; echo "$(2): failed"; exit 1; }; \
   grep -h "^$(2):" $(TOP_BUILD)/perf_$(1).log; \
@@ -123,6 +123,19 @@ perf-fair: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 
 perf-flood: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 	@$(call top_perf,flood,flood)
+
+# Fairness with private jobs in perf-fair's mix, one kind in each test: RSA-2048 signatures,
+# P-256 signatures and private 512-bit Miller-Rabin rounds. Every test runs to its end, and the
+# target fails if any of them fails.
+TOP_FAIR_PRIVATE := rsa2048 p256 rounds
+
+.PHONY: perf-fair-private
+perf-fair-private: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_SOURCES)
+	@$(MAKE) --no-print-directory -k $(addprefix perf-fair-private-,$(TOP_FAIR_PRIVATE))
+
+perf-fair-private-%: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_ECC_FIXTURES) $(TOP_SOURCES) \
+  FORCE
+	@$(call top_perf,fair_private_$*,fair-private-$*,+ecc_fixtures=$(TOP_ECC_FIXTURES))
 
 # Verilator runs the top-level coverage set from random register values (dv/coverage/rules.mk).
 test-top-verilator: verilator-top

@@ -295,6 +295,7 @@ module tb_top;
 `ifndef TB_NO_LONG_TESTS
   `include "tb_top_review_gaps.svh"
   `include "tb_top_verify_fault.svh"
+  `include "tb_top_fair_private.svh"
 `endif
 
   // ENTROPY SOURCE
@@ -503,6 +504,18 @@ module tb_top;
       "fair_rounds":
       fork
         test_fair_rounds();
+      join
+      "fair_private_rsa2048":
+      fork
+        test_fair_private(PRIVATE_RSA2048, "fair-private-rsa2048");
+      join
+      "fair_private_p256":
+      fork
+        test_fair_private(PRIVATE_P256, "fair-private-p256");
+      join
+      "fair_private_rounds":
+      fork
+        test_fair_private(PRIVATE_ROUND, "fair-private-rounds");
       join
       "keygen_smoke":
       fork
