@@ -405,6 +405,18 @@ RSA-1,024 exponentiation, random 64-bit exponent        at most 20,638
 RSA-2,048 exponentiation, e = 65537                     26,406
 ======================================================  ============================================
 
+``perf-fair-private`` runs the same mix on the default build with one private job after every six
+jobs of the mix, with the weights, warm-up, window and 5% rule of ``perf-fair`` and no light-load
+partition. Each of its tests adds one kind of job, because a 2,048-bit or P-256 signature outweighs
+the six other jobs of its cycle several times over:
+
+- ``fair_private_rsa2048``, an RSA-2048 CRT signature (513,577 core cycles);
+- ``fair_private_p256``, an ECDSA P-256 signature (890,124 core cycles);
+- ``fair_private_rounds``, a private 512-bit Miller-Rabin round of a prime (60,968 core cycles).
+
+Every record and result is checked against the model, an ECC result as soon as its record is in.
+The target runs all three tests and fails if any of them fails.
+
 Formal proofs
 -------------
 
@@ -876,6 +888,7 @@ Target outside CI             Runs
 ``test-top-keygen-long``      ``kg_long_*`` and ``kg_light_load*_long`` on the default build
 ``test-top-sweep``            ``TOP_TESTS_SWEEP`` on min, layout, two_pe, half_bits and default
 ``perf-sign``, ``perf-fair``  over 13 minutes each, longer than the test stage on eight processors
+``perf-fair-private``         ``fair_private_*`` on the default build, 10 to 12 minutes each
 ``formal-qmgr-completion``    the stage bounds of the queue manager
 ``equiv-keystore-split``      the key store proved equal to its single-module form
 ``mutant-proof-M036``         run by ``make mutants`` when its row survives
