@@ -35,7 +35,8 @@ result bank that the product does not read.
      - start of a job, in the dispatch cycle
    * - ``abort_i``
      - in
-     - the job ends at the next step boundary with ``FAULT``
+     - the job ends at the next step boundary with ``FAULT``, except that a started blinding-pair
+       write-back is finished first
    * - ``busy_o``, ``done_o``, ``status_o``, ``result_o``
      - out
      - ``done_o`` is one cycle, with the status and result code
@@ -290,6 +291,15 @@ the header:
 G loads a prime and forms its R^2 inside the test. The three lines of C are the random value, the
 two half exponentiations, the qinv check with Garner recombination, and the check against N.
 
+A key that fails the test leaves C at the jump after the failing compare. When qinv q = 1 mod p
+fails, the test has taken
+
+  C_1 = 3 + 2 a(ZERO, f_f) + x(ENTROPY_IN, 2) + 2 a(CONST, h) + a(LADD, h) + a(COPY, h) +
+  2 (3 x(KEY_IN, e_h) + G + 2 p(h) + 5 a(COPY, h) + 5 + 14 (p(h) + a(COPY, h) + 1) +
+  8 h (5 p(h) + 9)) + 4 x(KEY_IN, e_h) + G + 2 p(h) + a(COPY, h) + a(CMP, h) + 1
+
+and when s^e = x fails, C - 1 (all of C but the return).
+
 RSA_IMPORT
 ~~~~~~~~~~
 
@@ -353,15 +363,25 @@ A job that ends early is refunded to the cycles it used. L then is:
    * - import prime failed its round
      - ``KEY_INVALID``
      - 2 + V + F + I + Z for p, 2 + V + F + 2 I + 1 + Z for q
-   * - consistency test failed
+   * - ``RSA_IMPORT``, qinv q = 1 mod p failed
      - ``KEY_INVALID``
-     - the steps up to the jump after the failing compare, plus Z
+     - 2 + V + F + 2 (I + 1) + C_1 + Z
+   * - ``RSA_IMPORT``, s^e = x failed
+     - ``KEY_INVALID``
+     - 2 + V + F + 2 (I + 1) + C - 1 + Z
+   * - key preparation, qinv q = 1 mod p failed
+     - ``KEY_INVALID``
+     - L_prep up to its C, then C_1 + Z
+   * - key preparation, s^e = x failed
+     - ``KEY_INVALID``
+     - L_prep up to its C, then C - 1 + Z
    * - transfer refused by the key port
      - ``KEY_SLOT``
      - 1 plus the steps run, up to the refused transfer
    * - ``abort_i`` seen
      - ``FAULT``
-     - 2 plus the steps started before it was seen
+     - 2 plus the steps started before it was seen, and x(KEY_OUT, e_h) more when it was seen
+       during the r^e write-back of a CRT half
 
 The import checks in V run in this order, each followed by its jump (1 cycle): the top-bit checks
 of p, q and N (4 each), then the load of e (x(STAGE_IN, 2)) and its check (4). The discard step

@@ -487,9 +487,13 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
 - The host writes descriptors, then writes the new tail to ``SQ_TAIL`` (the doorbell).
 - The block fetches descriptors in ring order. ``SQ_HEAD`` advances when a descriptor has been read
   and validated, so the host may reuse entries behind it. Its operands may still be read later.
+  ``SQ_HEAD`` also advances past a descriptor whose read failed or that lies outside the windows,
+  so fetching after ``RESUME`` goes on with the next entry.
 - Jobs of one partition may complete out of order. Each completion record is written at
-  ``CQ_TAIL``, then ``CQ_TAIL`` advances, then the completion interrupt status bit is set. A record
-  is written only after every result write of its job has its write response.
+  ``CQ_TAIL``, then ``CQ_TAIL`` advances, then the completion interrupt status bit is set. Several
+  records of one partition can be on the bus at once, at consecutive entries from ``CQ_TAIL``, and
+  ``CQ_TAIL`` advances past each when its write has completed. A record is written only after every
+  result write of its job has its write response.
 - The block fetches a descriptor only when the partition has fewer jobs in flight than its quota
   and the completion ring has room for a record for every job in flight plus this one (records in
   the ring + jobs in flight + 2 <= ring size). A completion therefore never waits for ring space.
@@ -970,7 +974,7 @@ word of one job's result is therefore left for the next job that takes the slot.
 Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` times
 ``BASE_QUANTUM``. At each dispatch opportunity the scheduler serves, in this order:
 
-#. a partition that has just become backlogged after being idle, if its deficit is not negative;
+#. a newly backlogged partition, if its deficit is not negative;
 #. a pending second half of an RSA-CRT job, whatever its partition's deficit;
 #. round robin from the partition after the last one served, the first backlogged partition with a
    non-negative deficit.
@@ -978,11 +982,21 @@ Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` t
 When no backlogged partition has a non-negative deficit, every partition, idle or not, gets its
 quantum added in one step, and the deficit is capped at one quantum. The pick is made on frame
 phase 4 and a quantum step on phases 2 to 4, so a debt of several quanta is repaid at up to three
-steps a frame. A partition counts as newly backlogged when a job reaches its empty queue, even while
-an earlier job of it still runs. The round-robin pointer moves only on round-robin dispatches. An idle partition therefore
-banks no credit, while a debt left by its last job is repaid at its weighted rate. A partition whose
-alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other partitions are not
-affected.
+steps a frame. The round-robin pointer moves only on round-robin dispatches. An idle partition
+therefore banks no credit, while a debt left by its last job is repaid at its weighted rate. A
+partition whose alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other
+partitions are not affected.
+
+A partition becomes newly backlogged when a job or a key-generation sub-job reaches its empty queue
+while none of its jobs holds a core or a CRT hand-over entry. A job holds its core from its dispatch
+until the scheduler takes its end report. An RSA-CRT job holds its entry from the dispatch of its
+first half until the job completes, which covers a first half that has ended and a second half that
+is pending. A job that reaches the empty queue in the cycle in which the scheduler takes the end of
+the partition's last holding job does not count, because the hold is still seen in that cycle. The
+queue manager stages a partition's jobs one at a time, so a busy partition's queue runs empty after
+each dispatch, but its next job arrives while earlier ones hold cores and gains no priority. A
+partition that was idle therefore takes the first core to free ahead of partitions that stay
+backlogged, if its deficit is not negative.
 
 An RSA-CRT job runs as two halves on two different cores (on the same core in a one-core build). A
 first half is dispatched only when a CRT hand-over entry is free, and its second half is served with
@@ -1099,7 +1113,8 @@ Requests that meet
    * - ``KEY_ZEROIZE`` of a record that an import or a generation holds
      - ``KEY_STATE``
    * - two owner writes to one slot while the first zeroization runs
-     - the last written owner takes effect when zeroization has finished
+     - the second write answers ``PSLVERR`` and has no effect; the first written owner takes
+       effect when zeroization has finished
    * - ``KEY_ZEROIZE`` of a record in use
      - new jobs on it fail with ``KEY_SLOT``; the zeroization waits for the running ones
    * - ``KEY_ZEROIZE`` of a record in use, then a ``KEY_ZEROIZE`` of an idle record (of any
@@ -1137,6 +1152,9 @@ Requests that meet
      - both are served; the fetch order between them is round robin
    * - health failure while a job that holds its entropy words runs
      - the job runs to completion; only jobs not yet dispatched see ``ENTROPY``
+   * - health failure while a first RSA-CRT half runs and its second half waits for a core
+     - the second half is cancelled, and the job completes once with ``ENTROPY`` when the first
+       half ends, charged the first half's cycles
    * - alarm clear in the cycle a new cause arrives
      - the new cause stays set
 
@@ -1149,8 +1167,8 @@ Global reset
 While ``rst_ni`` is low every port is idle: ``apb_pready_o`` is low, every AXI4-Lite and AXI4 valid
 and ready output is low, ``entropy_ready_o`` is low, interrupts and the alarm are low. Every
 register, table, queue and RAM control takes its reset value. RAM contents are not cleared by reset
-and are never read before being written by a job. The first cycle after ``rst_ni`` rises, every port
-may accept a transfer. The windows are empty, every key slot is unassigned and invalid, every weight
+and are never read before being written by a job. Every port accepts transfers from the
+first cycle after ``rst_ni`` rises. The windows are empty, every key slot is unassigned and invalid, every weight
 is 1, every quota is 8, and every ring is disabled.
 
 Partition reset
@@ -1378,7 +1396,8 @@ Partition page
 
 Each partition's page is 4 KiB at byte offset 4,096 p of the AXI4-Lite port. Reserved bits read as
 zero. An access to an address not listed, or to a partition beyond ``num_partitions``, or to a page
-whose partition is in reset, completes with SLVERR and no effect.
+whose partition is in reset, completes with SLVERR and no effect. A page write takes effect in the
+cycle in which the block raises ``BVALID`` for it, before the host takes the response.
 
 .. list-table::
    :header-rows: 1

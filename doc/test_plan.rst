@@ -25,7 +25,7 @@ Target                   Checks
 ``test-mmul``            2, 3, 5 and 8 PEs, m = 1 to 128, exact cycles, Montgomery invariant, port
                          rules, reset in mid-product
 ``test-bnalu``           every ALU operation at m = 1 to 128, exact cycles
-``test-common``          RAM wrappers, FIFOs, frame and arbiter, RAMs in flops and on macros
+``test-common``          RAM wrappers, FIFOs and frame, RAMs in flops and on macros
 ``test-core``            RSA on two cores at 512 and 1,024 bits, corners, equal cycles over 50 keys
                          and equal to the cost functions
 ``test-core-ecc``        P-256 and X25519 against Python, exact r and s, corners, cycles equal over
@@ -187,6 +187,10 @@ Test                      Checks
 ``charges``               charge counters against the records and aborted jobs
 ``modexp_window_caps``    ``RSA_MODEXP`` across the window-width caps (below)
 ``modexp_window``         the same at the widest tables and the largest size
+``light_fetch_<b>_<e>``   partition b fills every core with 512-bit modexps of e exponent bits
+                          (150 or 450) through its ring, the other partition's short job 1,500
+                          cycles after the first dispatch must start within 200 cycles of the
+                          first core end after its doorbell and last operand beat
 ========================  ==========================================================================
 
 The window tests run on ``half_bits``, whose operand registers are M = 64 words apart (RSA
@@ -839,12 +843,25 @@ Known failures
 --------------
 
 A test that finds a fault of the design stays in the suite, listed in ``KNOWN_FAILING``
-(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``) and the README's known issues. It runs beside
-the others and counts only when it ran to a failure of its own (a message raised in the run or a
-count of failed checks), so a build error or a missing tool fails the suite, and so does a known
-failure that passes. The list holds ``test-top-small-fair_rounds``, whose partition of weight 1
-gets 5.89% less than its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is
-larger than 5% of that share. The only other check known to fail is the ``read`` task of
+(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``) and the README's known issues. Beside the list,
+each such test has the message of its failed checks as a regular expression
+(``KNOWN_MESSAGE_<target>``), the number of checks that fail (``KNOWN_CHECKS_<target>``) and the
+simulator's log (``KNOWN_LOG_<target>``). It runs beside the others, and it fails as listed only
+when all of the following hold for its log:
+
+- every failed check ("ERROR at cycle N: ...") has the listed message, and there are exactly as
+  many as listed,
+- the test reaches its closing line ("N passed, M failed") with M equal to the listed number,
+- the only message raised in the run, that is the only line above the simulator's mark
+  (``SIM_RUNTIME_MARK``), is the testbench's own verdict (``top: FAIL`` or
+  ``tb_keygen: N errors``).
+
+Any other failed check, failed assertion, watchdog or missing closing line fails the suite, and
+so do a build error, a missing tool, a missing log and a known failure that passes.
+
+The list holds ``test-top-small-fair_rounds``, whose partition of weight 1 gets 5.89% less than
+its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is larger than 5% of that
+share. It fails one check, "a share is more than 5% from its weight's share". The only other check known to fail is the ``read`` task of
 ``make formal-qmgr-completion``, outside CI.
 
 CI
@@ -865,8 +882,8 @@ The target is the whole of CI within 75 minutes on two processors and near 30 mi
 Build        Tests in CI
 ===========  =======================================================================================
 two-core     ``TOP_CI_SMALL``
-default      ``smoke``, ``modexp``, ``crt``, ``crt_all``
-min          ``smoke``, ``crt_all``
+default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``
+min          ``smoke``, ``crt_all``, ``light_fetch_*``
 layout       ``crt_all``
 one-core     ``reset_idle``, ``ecc_nonce_p256``
 half_bits    ``modexp_window_caps``
@@ -877,6 +894,9 @@ Target outside CI             Runs
 ============================  ======================================================================
 ``test-core-full``            long cases of the unit tests, also in ``test-core-ecc-full``,
                               ``test-mmul-full`` and ``test-divstep-long``
+``test-core-keys-full``       50 keys at 2,048 and 50 at 4,096 bits, each with its own import and
+                              CRT signature, every import and half equal to the cost function, in
+                              runs side by side (``test-core-keys-<bits>-<run>``)
 ``check-programs``            ECC programs on the word-level model, with ``check-early-ends``
 ``coverage-divstep``          the divstep engine's own coverage
 ``test-top-full``             ``public``, ``crt``, ``malformed``, ``cq_fail``, ``part_reset``,

@@ -29,6 +29,12 @@ TOP_TESTS_FULL := public crt malformed cq_fail part_reset part_reset_crt random 
 # 2,048 bits, the default four, eight, eight and 4,096. CI takes the minimum and one-core builds.
 TOP_BUILDS       := min layout two_pe half_bits
 TOP_TESTS_BUILDS := min-smoke min-crt_all layout-crt_all
+
+# The light-load bound behind a backlog fetched through the ring, with either partition busy and
+# two job lengths, on the one-core and the default build.
+TOP_TESTS_LIGHT_FETCH := light_fetch_0_150 light_fetch_1_150 light_fetch_0_450 light_fetch_1_450
+TOP_TESTS_DEFAULT += $(TOP_TESTS_LIGHT_FETCH)
+TOP_TESTS_BUILDS += $(addprefix min-,$(TOP_TESTS_LIGHT_FETCH))
 TOP_TESTS_SWEEP  := smoke modexp public crt random crt_all part_reset key_isolation \
   composite_import reset_idle part_reset_idle part_reset_read part_reset_write ecc_sign_p256 \
   ecc_verify_p256 ecc_x25519 kg_p256
@@ -278,3 +284,17 @@ test-top-full: test-top-half_bits-modexp_window
 # of weight 1, holds 5.89% less than its share, because one round of 60,968 core-cycles is more
 # than its quantum can even out over the window. It runs as a known failure.
 TOP_KNOWN_FAILING += test-top-small-fair_rounds
+KNOWN_MESSAGE_test-top-small-fair_rounds := a share is more than 5% from its weight's share
+KNOWN_CHECKS_test-top-small-fair_rounds  := 1
+KNOWN_LOG_test-top-small-fair_rounds     := $(TOP_BUILD)/small_fair_rounds.log
+
+# A partition reset at offsets after the dispatch of each CRT half that cover its blinding-pair
+# write-back, each followed by a signature with the same key. CI takes five offsets a half on the
+# two-core, one-core and default builds, and the long target every second cycle from 280 to 360.
+TOP_CI_SMALL += part_reset_pair
+test-top: test-top-one-part_reset_pair test-top-default-part_reset_pair
+
+.PHONY: test-top-reset-pair-long
+test-top-reset-pair-long: $(addsuffix -part_reset_pair_sweep,test-top-small test-top-one \
+  test-top-default)
+test-top-full: test-top-reset-pair-long
