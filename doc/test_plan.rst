@@ -861,8 +861,10 @@ so do a build error, a missing tool, a missing log and a known failure that pass
 
 The list holds ``test-top-small-fair_rounds``, whose partition of weight 1 gets 5.89% less than
 its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is larger than 5% of that
-share. It fails one check, "a share is more than 5% from its weight's share". The only other check known to fail is the ``read`` task of
-``make formal-qmgr-completion``, outside CI.
+share. It fails one check, "a share is more than 5% from its weight's share". Outside CI, the ``read`` task of
+``make formal-qmgr-completion`` fails, and so do ``fair_private_rsa2048`` and ``fair_private_p256``
+of ``make perf-fair-private``, whose shares miss 5% because one signature (513,577 or 890,124
+core cycles) is 64% or 111% of the weight-1 partition's share of the window (800,000).
 
 CI
 --
@@ -908,7 +910,7 @@ Target outside CI             Runs
 ``test-top-keygen-long``      ``kg_long_*`` and ``kg_light_load*_long`` on the default build
 ``test-top-sweep``            ``TOP_TESTS_SWEEP`` on min, layout, two_pe, half_bits and default
 ``perf-sign``, ``perf-fair``  over 13 minutes each, longer than the test stage on eight processors
-``perf-fair-private``         ``fair_private_*`` on the default build, 10 to 12 minutes each
+``perf-fair-private``         ``fair_private_*`` on the default build, 5 to 12 minutes of processor time each
 ``formal-qmgr-completion``    the stage bounds of the queue manager
 ``equiv-keystore-split``      the key store proved equal to its single-module form
 ``mutant-proof-M036``         run by ``make mutants`` when its row survives

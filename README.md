@@ -91,7 +91,7 @@ dv/coverage/steps.py build` prints the same table for any build folder). The EDA
 Longer runs are separate targets: `make test-core-full`, `make test-core-keys-full`, `make
 test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`,
 `make test-top-keygen-long`, `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`,
-`make perf-fair`, `make synth`
+`make perf-fair`, `make perf-fair-private`, `make synth`
 (and the unit targets `make synth-mmul`, `synth-sched`, `synth-keystore`, `synth-qmgr`,
 `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
 `make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc`, the
@@ -111,7 +111,8 @@ Every figure below names the make target that measured it.
 | 1,024-bit Montgomery product, 8 PEs | at most 170 cycles | 164 cycles | `make test-mmul` |
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
 | RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit 8db9228 | `make perf-sign` |
-| Shares for weights 1:2:4:8 over 3 million cycles, mixed job sizes | within 5% | 0.0695, 0.1381, 0.2666, 0.5257 (+4.29%, +3.56%, -0.01%, -1.42% of the weighted share), at commit 8db9228 | `make perf-fair` |
+| Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0695, 0.1381, 0.2666, 0.5257 (+4.29%, +3.56%, -0.01%, -1.42% of the weighted share), at commit 8db9228 | `make perf-fair` |
+| The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1630, 0.2971, 0.4868 (-20.44%, +22.24%, +11.42%, -8.72% of the weighted share). P-256: 0.1080, 0.2252, 0.2621, 0.4046 (+62.06%, +68.89%, -1.70%, -24.13%). Miller-Rabin rounds met: 0.0697, 0.1376, 0.2670, 0.5257 (+4.55%, +3.18%, +0.13%, -1.43%). At commit 0868601 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
 | Light-load job start after the first core frees | at most 200 cycles | every one of 70 light-load jobs within the bound, the latest 8 cycles after the first core freed, at commit 8db9228 | `make perf-fair` |
 | Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
@@ -231,6 +232,13 @@ the machine with each other.
   place of each RSA-2,048 job, fails: the partition of weight 1 gets 5.89% less than its share
   (commit cab5241), because one such round (60,968 core cycles) is more than 5% of that share. It
   runs in `make test` as a known failure. `perf-fair`'s mix has no Miller-Rabin round.
+- `make perf-fair-private` fails at commit 0868601, because with RSA-2048 or P-256 signatures in
+  the mix the shares miss 5%. With RSA-2048 signatures the partition of weight 1 gets 20.44% less
+  than its share and the partition of weight 2 22.24% more. With P-256 signatures the partitions
+  of weights 1 and 2 get 62.06% and 68.89% more and the partition of weight 8 24.13% less. One
+  signature holds cores for 513,577 or 890,124 core-cycles, while the whole share of the weight-1
+  partition over the window is 800,000. With private 512-bit Miller-Rabin rounds beside the mix on
+  four cores every share is within 5% (+4.55% at weight 1).
 - Coverage is measured on the unit testbenches and the two-core top-level coverage set only. The
   top level's ECC, key-generation and performance tests and the other builds run on the
   simulator, which counts no coverage (Test plan, section Coverage).
