@@ -322,11 +322,13 @@ Key-generation sub-jobs
   L_round = 5 + 2 x(KEY_IN, e_h) + q + a(ZERO, e_h) + x(ENTROPY_IN, b) + a(SHR, h) +
   a(CONST, h) + a(LADD, h) + a(COPY, h) + 1 + M(h)
 
-  L_prep = 2 + 3 a(ZERO, m) + 2 x(KEY_IN, e_h) + a(LMUL, h) + a(ZERO, f_f) + a(COPY, m) +
-  x(KEY_OUT, f_f) + x(KEY_IN, 2) + a(COPY, 1) + 2 + C + 2 (2 x(KEY_IN, e_h) + q + P(h) + 1) +
-  x(KEY_IN, m) + x(OUT, m) + 2 + T
+  L_prep = 2 + K + C + 2 + 2 (2 x(KEY_IN, e_h) + q + P(h) + 1) + x(KEY_IN, m) + x(OUT, m) + 2 + T
 
-with b = min(e_h, 32), the words of the witness. Both are exact.
+  K = 3 a(ZERO, m) + 2 x(KEY_IN, e_h) + a(LMUL, h) + a(ZERO, f_f) + a(COPY, m) + x(KEY_OUT, f_f) +
+  x(KEY_IN, 2) + a(COPY, 1)
+
+with b = min(e_h, 32), the words of the witness. K forms N and loads e ahead of the test. Both are
+exact.
 
 Early ends
 ~~~~~~~~~~
@@ -371,10 +373,10 @@ A job that ends early is refunded to the cycles it used. L then is:
      - 2 + V + F + 2 (I + 1) + C - 1 + Z
    * - key preparation, qinv q = 1 mod p failed
      - ``KEY_INVALID``
-     - L_prep up to its C, then C_1 + Z
+     - 2 + K + C_1 + Z
    * - key preparation, s^e = x failed
      - ``KEY_INVALID``
-     - L_prep up to its C, then C - 1 + Z
+     - 2 + K + C - 1 + Z
    * - transfer refused by the key port
      - ``KEY_SLOT``
      - 1 plus the steps run, up to the refused transfer

@@ -527,7 +527,7 @@ it runs outside CI, in which case the long target is named.
      - A job that reaches the empty queue marks its partition newly backlogged only while none of
        the partition's jobs holds a core or a CRT hand-over entry.
      - ``test-sched`` (``test_light_staged`` on the one-core and four-core benches, both ring
-       orders); ``test-top`` (``light_fetch_*`` on the one-core and default builds, jobs fetched
+       orders); ``test-top`` (``light_fetch_*`` on the minimum and default builds, jobs fetched
        through the ring, measured from the first core to free)
    * - L24
      - The synthesis targets failed only on a tool error or a missing result note. The note

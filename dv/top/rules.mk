@@ -31,7 +31,7 @@ TOP_BUILDS       := min layout two_pe half_bits
 TOP_TESTS_BUILDS := min-smoke min-crt_all layout-crt_all
 
 # The light-load bound behind a backlog fetched through the ring, with either partition busy and
-# two job lengths, on the one-core and the default build.
+# two job lengths, on the minimum and the default build.
 TOP_TESTS_LIGHT_FETCH := light_fetch_0_150 light_fetch_1_150 light_fetch_0_450 light_fetch_1_450
 TOP_TESTS_DEFAULT += $(TOP_TESTS_LIGHT_FETCH)
 TOP_TESTS_BUILDS += $(addprefix min-,$(TOP_TESTS_LIGHT_FETCH))

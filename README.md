@@ -300,10 +300,16 @@ the machine with each other.
   partition, so no job reads them, but they are cleared only by the next import, generation or
   `KEY_ZEROIZE` over those slots.
 - The top-level light-load tests on the default build (`light_fetch_*`) do not show the fault of
-  review case L23: on the design before its fix the light job started at most 166 cycles after the
-  first core freed, within the bound, with seven jobs of the busy partition fetched. The one-core
-  build's tests and the scheduler's four-core bench (`test_light_staged`, 1,556 cycles before the
-  fix) do show it.
+  review case L23: on the design before its fix (commit 9b848b6) the light job started at most 166
+  cycles after the first core freed, within the bound, with seven jobs of the busy partition
+  fetched (`make test-top-default-light_fetch_0_150`). The minimum build's tests and the
+  scheduler's four-core bench show it (`make test-sched`, `test_light_staged`, 1,556 cycles at
+  commit 23895ab, which holds the test without the fix).
+- `part_reset_pair` resets at fixed offsets after each half's dispatch that fall inside the
+  blinding-pair write-back of today's program, and does not itself check where the reset landed.
+  The core testbench's `first_pair` and `second_pair` aborts do check that the abort arrived
+  inside the r^e write. The ROM's assertion checks only that a held word is a key write, not that
+  it follows the first write of its pair.
 - The ECC sequencer selects registers by the secret scalar bit, so RAM addresses follow the bits
   while the cycle count does not. Products and ALU operations never overlap, so a P-256 signature
   takes about 9.3 ms at 96 MHz.
