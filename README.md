@@ -110,15 +110,15 @@ Every figure below names the make target that measured it.
 | --- | --- | --- | --- |
 | 1,024-bit Montgomery product, 8 PEs | at most 170 cycles | 164 cycles | `make test-mmul` |
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
-| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit 8db9228 | `make perf-sign` |
-| Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0695, 0.1381, 0.2666, 0.5257 (+4.29%, +3.56%, -0.01%, -1.42% of the weighted share), at commit 8db9228 | `make perf-fair` |
+| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit b11b3a0 (the design of c92242f) | `make perf-sign` |
+| Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0696, 0.1377, 0.2683, 0.5243 (+4.41%, +3.31%, +0.62%, -1.69% of the weighted share), at commit b11b3a0 (the design of c92242f) | `make perf-fair` |
 | The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1630, 0.2971, 0.4868 (-20.44%, +22.24%, +11.42%, -8.72% of the weighted share). P-256: 0.1080, 0.2252, 0.2621, 0.4046 (+62.06%, +68.89%, -1.70%, -24.13%). Miller-Rabin rounds met: 0.0697, 0.1376, 0.2670, 0.5257 (+4.55%, +3.18%, +0.13%, -1.43%). At commit 0868601 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
-| Light-load job start after the first core frees | at most 200 cycles | every one of 70 light-load jobs within the bound, the latest 8 cycles after the first core freed, at commit 8db9228 | `make perf-fair` |
+| Light-load job start after the first core frees | at most 200 cycles | every one of 71 light-load jobs within the bound, the latest 8 cycles after the first core freed, at commit b11b3a0 (the design of c92242f); behind a partition whose backlog is fetched through its ring, 4 to 5 cycles on the minimum build and 6 to 8 cycles on the default build | `make perf-fair`, `make test-top` (`light_fetch_*`) |
 | Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
-| The same at 2,048 and 4,096 bits | over 50 keys | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit b57b184. Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit 8db9228 | `make test-core-keys-full`, `make test-core-full` |
-| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit 8db9228 | `make test-core-ecc-full` |
-| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow`, at commit 8db9228 | `make test-divstep-long` |
+| The same at 2,048 and 4,096 bits | over 50 keys | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit b57b184 and again at commit b11b3a0 (the design of c92242f). Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit b11b3a0 (the design of c92242f) | `make test-core-keys-full`, `make test-core-full` |
+| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit b11b3a0 (the design of c92242f) | `make test-core-ecc-full` |
+| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow`, at commit b11b3a0 (the design of c92242f) | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,553/2,615), 98.6% of branches (1,740/1,764), 52 of 52 cover points, at commit 8168f97 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run from the fetch engine's partition register to the fetch status (0.016 ns) and inside the multiplier's quotient unit (0.028 ns); 1,208,252 cells, 129,183 registers, 22.6 mm², at commit b11b3a0 (the design of c92242f). At the default effort the same design misses the margin by 0.41 ns, from a core's operand RAM macro to the RSA sequencer's `top_bit_q` | `make synth` |
@@ -130,12 +130,12 @@ Every figure below names the make target that measured it.
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (`doc/test_plan.rst`, Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
-| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,074 and 20,838,524 cycles, 8 candidates each, at commit 8db9228 | `make test-top-keygen-long` |
-| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096, at commit 8db9228 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
-| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit c6fcc05 (the design and constraints of 8db9228): 672,741 cells and 11 SRAM macros on a 4.78 mm die, all 673,356 nets routed, 0 router DRC, power grid connected, slow corner setup +0.489 ns and hold +0.572 ns, fast corner setup +3.173 ns and hold +0.308 ns; 27 minutes on two processors at 7.7 GB | `make pnr` |
-| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit c6fcc05: routed against synthesized, register by register (24 s), and synthesized against RTL with unknown RTL values as don't-care (758 s), 13 minutes in all at 12.9 GB | `make pnr-equiv` |
-| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit c6fcc05 (27 checks each) | `make pnr-gate` |
-| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit c6fcc05 | `make pnr-reset-check` |
+| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,074 and 20,838,524 cycles, 8 candidates each, at commit b11b3a0 (the design of c92242f) | `make test-top-keygen-long` |
+| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096, at commit b11b3a0 (the design of c92242f) | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
+| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit b11b3a0 (the design of c92242f): 670,662 cells and 11 SRAM macros on a 4.77 mm die, all 671,241 nets routed, 0 router DRC, power grid connected, slow corner setup +0.476 ns and hold +0.501 ns, fast corner setup +3.139 ns and hold +0.308 ns; 27 minutes on two processors at 7.4 GB | `make pnr` |
+| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit b11b3a0 (the design of c92242f): routed against synthesized, register by register (21 s), and synthesized against RTL with unknown RTL values as don't-care (478 s), 500 s in all | `make pnr-equiv` |
+| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit b11b3a0 (the design of c92242f) (27 checks each) | `make pnr-gate` |
+| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit b11b3a0 (the design of c92242f) | `make pnr-reset-check` |
 | Key store split into units proved equal to its single-module form | proved | proved sequentially, registers free, at the default build: the split of commit ff9e4d6 against commit 527d1a5, in 716 s of proof and 13 minutes in all at 3.2 GB, run at commit 4f3edba | `make equiv-keystore-split` |
 
 Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
@@ -196,21 +196,20 @@ the machine with each other.
   the path from `job_zero_req_i` to `job_zero_ready_o`, whose port delays the unit's own
   constraints assume. In the layout and the full synthesis that path meets its margin.
 - The layout repairs setup to 0.25 ns and hold to 0.3 ns, and repairs once more after detailed
-  routing on extracted wires (`pnr/config.mk`). The hold margin cost 59,580 hold buffers in the
-  layout of commit c6fcc05. It was chosen because a margin of 0.2 ns, before the repair on
+  routing on extracted wires (`pnr/config.mk`). The hold margin cost 59,456 hold buffers in the
+  layout of commit b11b3a0. It was chosen because a margin of 0.2 ns, before the repair on
   extracted wires existed, left a fast-corner hold miss of 0.10 ns. A smaller margin with that
   repair has not been tried.
 - The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`).
-  In the layout of commit c6fcc05 the registers' clock arrives between 1.710 and 1.866 ns at the
-  slow corner and between 0.827 and 0.935 ns at the fast corner. Both reference pins lie inside
-  that range: at the slow corner both arrive at 1.723 ns (0.013 ns after the earliest register,
-  0.143 ns before the latest), and at the fast corner at 0.873 and 0.888 ns (0.046 and 0.061 ns
-  after the earliest register, 0.062 and 0.047 ns before the latest). A port check is off by up
-  to these differences, which are smaller than every port's slack. The SRAM macros' clock pins
-  arrive earlier, down to 0.724 ns (slow) and 0.410 ns (fast) at the queue manager's staging RAM.
-  The reference pins stand for the bus fabric's registers, so they are compared with the ends of
-  our registers, not of the macros.
-- `make pnr-drc` has not been run on the layout of commit c6fcc05, because it needs a machine of
+  In the layout of commit b11b3a0 the registers' clock arrives between 1.628 and 1.798 ns at the
+  slow corner and between 0.777 and 0.920 ns at the fast corner. Both reference pins lie inside
+  that range: at the slow corner they arrive at 1.740 and 1.714 ns (0.112 and 0.086 ns after the
+  earliest register, 0.058 and 0.084 ns before the latest), and at the fast corner at 0.876 and
+  0.820 ns (0.099 and 0.043 ns after the earliest register, 0.044 and 0.100 ns before the latest).
+  A port check is off by up to these differences, which are smaller than every port's slack. The
+  reference pins stand for the bus fabric's registers, so they are compared with the ends of our
+  registers, not of the macros.
+- `make pnr-drc` has not been run on the layout of commit b11b3a0, because it needs a machine of
   its own for hours and this layout, its proofs and the release runs shared one. The deck offers
   no tiled mode (its run modes are deep and flat). Scaled from small layouts, the deck's extra
   rules alone need about 8 to 18 hours on two threads. A run of the deck's precheck rules alone
