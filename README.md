@@ -213,7 +213,7 @@ the machine with each other.
   its own for hours and this layout, its proofs and the release runs shared one. The deck offers
   no tiled mode (its run modes are deep and flat). Scaled from small layouts, the deck's extra
   rules alone need about 8 to 18 hours on two threads. A run of the deck's precheck rules alone
-  (`run_drc.py --precheck_drc`, deep mode, density off) on that GDS, beside other runs, was
+  (`run_drc.py --precheck_drc`, deep mode, density off) on the GDS of commit c6fcc05, beside other runs, was
   stopped after 31 minutes at up to 12 GB, still deriving layers before its first rule. LVS has
   not been run, because the flow has no LVS step for this PDK and the SRAM macros have no
   netlists.
