@@ -27,7 +27,8 @@ Target                   Checks
 ``test-bnalu``           every ALU operation at m = 1 to 128, exact cycles
 ``test-common``          RAM wrappers, FIFOs and frame, RAMs in flops and on macros
 ``test-core``            RSA on two cores at 512 and 1,024 bits, corners, equal cycles over 50 keys
-                         and equal to the cost functions
+                         and equal to the cost functions, aborts inside a half's blinding-pair
+                         write-back (``first_pair``, ``second_pair``) with the pair checked whole
 ``test-core-ecc``        P-256 and X25519 against Python, exact r and s, corners, cycles equal over
                          ten keys and to the cost functions, imports over another key's words, last
                          point check forced to fail, no result register loaded by a transfer
@@ -38,7 +39,9 @@ Target                   Checks
                          the settings, windows and kept counter halves hold from a read's setup
                          phase to its access phase
 ``test-keystore``        key store and entropy, default and small builds, key store on macros
-``test-sched``           scheduler and guard with stub cores, default and one-core builds
+``test-sched``           scheduler and guard with stub cores, default and one-core builds, a light
+                         partition beside a backlog that arrives one job at a time
+                         (``test_light_staged``)
 ``test-guard``           guard alone: slots, release order, hand-over entries, alarm causes
 ``test-keygen``          RSA-512, P-256, X25519, two partitions, reset and entropy failure in
                          mid-generation, slots not owned, e = 3 and 65537, p at the bottom of its
@@ -191,6 +194,9 @@ Test                      Checks
                           (150 or 450) through its ring, the other partition's short job 1,500
                           cycles after the first dispatch must start within 200 cycles of the
                           first core end after its doorbell and last operand beat
+``part_reset_pair``       partition resets at five offsets after each CRT half's dispatch, inside
+                          and around its blinding-pair write-back, each followed by a signature
+                          with the same key against the model and no alarm
 ========================  ==========================================================================
 
 The window tests run on ``half_bits``, whose operand registers are M = 64 words apart (RSA
@@ -884,10 +890,10 @@ The target is the whole of CI within 75 minutes on two processors and near 30 mi
 Build        Tests in CI
 ===========  =======================================================================================
 two-core     ``TOP_CI_SMALL``
-default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``
+default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``, ``part_reset_pair``
 min          ``smoke``, ``crt_all``, ``light_fetch_*``
 layout       ``crt_all``
-one-core     ``reset_idle``, ``ecc_nonce_p256``
+one-core     ``reset_idle``, ``ecc_nonce_p256``, ``part_reset_pair``
 half_bits    ``modexp_window_caps``
 ===========  =======================================================================================
 
@@ -903,7 +909,9 @@ Target outside CI             Runs
 ``coverage-divstep``          the divstep engine's own coverage
 ``test-top-full``             ``public``, ``crt``, ``malformed``, ``cq_fail``, ``part_reset``,
                               ``part_reset_crt``, ``random``, ``charges``, ``reset_crt_in_flight``
-                              on the default build, ``modexp_window`` on ``half_bits``
+                              on the default build, ``modexp_window`` on ``half_bits``, and
+                              ``part_reset_pair_sweep`` (every second offset from 280 to 360) on
+                              the two-core, one-core and default builds
 ``test-top-ecc-full``         ``ecc_*_p384``, ``ecc_*_p521``, ``ecc_x25519_many`` on the two-core
                               build, ``ecc_nonce_p384``, ``ecc_nonce_p521`` on the one-core build
 ``test-top-keygen-full``      ``kg_p384``, ``kg_p521``, ``keygen_smoke``
