@@ -119,7 +119,7 @@ Every figure below names the make target that measured it.
 | The same at 2,048 and 4,096 bits | over 50 keys | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit b57b184 and again at commit b11b3a0 (the design of c92242f). Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit b11b3a0 (the design of c92242f) | `make test-core-keys-full`, `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit b11b3a0 (the design of c92242f) | `make test-core-ecc-full` |
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow`, at commit b11b3a0 (the design of c92242f) | `make test-divstep-long` |
-| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,553/2,615), 98.6% of branches (1,740/1,764), 52 of 52 cover points, at commit 8168f97 | `make coverage` |
+| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,556/2,618), 98.6% of branches (1,734/1,758), 52 of 52 cover points, at commit b893443 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run from the fetch engine's partition register to the fetch status (0.016 ns) and inside the multiplier's quotient unit (0.028 ns); 1,208,252 cells, 129,183 registers, 22.6 mm², at commit b11b3a0 (the design of c92242f). At the default effort the same design misses the margin by 0.41 ns, from a core's operand RAM macro to the RSA sequencer's `top_bit_q` | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
@@ -154,41 +154,42 @@ cycles (`make test-divstep`).
 
 ## Release runs
 
-The long targets were run on commit 8db9228, the layout targets on commit c6fcc05, whose design,
-constraints and layout settings are those of 8db9228. Wall times are those of runs that shared
-the machine with each other.
+The long targets and the layout targets were run on commit b11b3a0, whose design, constraints and
+layout settings are those of c92242f (later commits change only documents and tests). Wall times
+are those of runs that shared the machine with each other.
 
 | Target | Result | Wall time |
 | --- | --- | --- |
-| `make perf-sign` | passed, 724.4 signatures a second | 441 s |
-| `make perf-fair` | passed, every share within 5%, 70 light-load jobs within the bound | 341 s |
-| `make test-core-full` | passed, 3,938 checks | 826 s |
-| `make test-core-keys-full` | passed at commit b57b184, 50 keys at each of 2,048 and 4,096 bits, 47,700 checks | 1,846 s on two processors |
-| `make test-core-ecc-full` | passed, 423 of 423 jobs | 1,482 s |
-| `make test-divstep-long` | passed, 101 checks | 3 s |
-| `make test-top-keygen-long` | passed, 7 tests | 1,296 s |
-| `make test-top-keygen-full` | passed, 13 tests and the model's checks | 560 s |
-| `make test-top-ecc-full` | passed, 19 tests and the model's checks | 2,934 s |
-| `make test-top-full` | not finished: stopped after 2,859 s with all 70 of its simulator tests passed and 19 of its 21 Verilator runs passed, so `test-top-verilator` gave no verdict | 2,859 s |
-| `make test-top-sweep` | not finished: stopped after 1,237 s with 30 of its 85 tests passed and none failed (all 17 on the minimum build, 13 on the layout build), the two_pe, half_bits and default builds not started | 1,237 s |
-| `make coverage`, `make formal` | passed in CI at commit 8168f97: 97.6% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks | 1 s and 450 s |
+| `make perf-sign` | passed, 724.4 signatures a second | 535 s |
+| `make perf-fair` | passed, every share within 5%, 71 light-load jobs within the bound | 368 s |
+| `make perf-fair-private` | failed as listed (Known issues) at commit 0868601: the RSA-2048 and P-256 mixes miss 5%, the Miller-Rabin mix meets it | 1,137 s |
+| `make test-core-full` | passed, 3,938 checks | 722 s |
+| `make test-core-keys-full` | passed, 50 keys at each of 2,048 and 4,096 bits, 47,700 checks | 1,671 s on two processors |
+| `make test-core-ecc-full` | passed, 423 of 423 jobs | 1,306 s |
+| `make test-divstep-long` | passed, 101 checks | 2 s |
+| `make test-top-keygen-long` | passed, 7 tests | 1,234 s |
+| `make test-top-keygen-full` | passed, 13 tests and the model's checks | 1,017 s |
+| `make test-top-ecc-full` | not finished: stopped after 83 minutes with 13 tests passed and none failed, the P-384 and P-521 tests not finished | |
+| `make test-top-full` | not finished: stopped after 109 minutes with 83 simulator tests passed and none failed (`part_reset_pair_sweep` passed on the two-core and one-core builds), the default build's sweep and `test-top-verilator` without a verdict | |
+| `make test-top-sweep` | not finished: stopped with 51 of its 85 tests passed and none failed (17 on min, 16 on layout, 2 on two_pe, none on half_bits, 16 on default) | |
+| `make coverage`, `make formal` | passed in CI at commit b893443: 97.6% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks | 2 s and 939 s |
 | `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it | 1,093 s of processor time |
-| `make pnr` | passed, both corners met | 1,600 s on two processors |
-| `make pnr-equiv` | proved | 784 s |
+| `make pnr` | passed, both corners met | 27 minutes on two processors |
+| `make pnr-equiv` | proved | 500 s |
 | `make pnr-gate` | passed on the routed and the synthesized netlist, 27 checks each | under a minute each |
 | `make pnr-reset-check` | passed on the routed and the synthesized netlist | under a minute each |
-| `make pnr-gds` | GDS written (1.0 GB) | 283 s |
+| `make pnr-gds` | GDS written (1.0 GB) | 179 s |
 | `make pnr-drc` | not run (Known issues) | |
-| `make equiv-keystore-split` | proved, at commit 4f3edba | 754 s |
+| `make equiv-keystore-split` | proved, at commit 4f3edba, whose key store the later commits keep | 754 s |
 
 ## Known issues
 
-- This commit is a release candidate, not a named release. The layout meets both corners, but
-  of the release runs `make test-top-full` and `make test-top-sweep` did not finish on commit
-  8db9228 (Release runs), and `make pnr-drc` has not run.
+- This commit is a release candidate, not a named release. The layout of the repaired design meets
+  both corners, but of the release runs `make test-top-full`, `make test-top-ecc-full` and `make
+  test-top-sweep` did not finish on commit b11b3a0 (Release runs), and `make pnr-drc` has not run.
 - `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it only at high
-  effort. At the default effort the same design misses the margin by 0.41 ns (by 0.09 ns less
-  than the margin), on paths from the cores' operand RAM macros to the RSA sequencer's exponent
+  effort. At the default effort the same design misses the margin by 0.41 ns, so 0.09 ns of it
+  is left, on paths from the cores' operand RAM macros to the RSA sequencer's exponent
   scan and digit registers and on the validator's window check. The estimate moves by up to
   0.4 ns between changes and by up to 0.8 ns between a unit alone and the whole design, so the
   margin is thin.
@@ -217,10 +218,12 @@ the machine with each other.
   stopped after 31 minutes at up to 12 GB, still deriving layers before its first rule. LVS has
   not been run, because the flow has no LVS step for this PDK and the SRAM macros have no
   netlists.
-- CI meets its aim of near 30 minutes on eight processors and misses its aim of 75 minutes on
-  two. The `.ci/run` of commit 8168f97 on a clean clone with an empty `HOME`, on eight processors
-  that ran nothing else, passed in 1,431 s of wall time and 10,349 s of processor time (`make test`
-  1,427 s, `make formal` 450 s, `make lint` 404 s, `make mutants` 216 s). The `.ci/run` of commit 8db9228, whose
+- CI misses its aim of 75 minutes on two processors, and its time on eight free processors has not
+  been measured on the repaired design. The `.ci/run` of commit b893443 on a clean clone with an
+  empty `HOME` passed in 2,622 s of wall time and 12,612 s of processor time on eight processors
+  that also ran the release runs, so the wall time measures that load (`make test` 2,616 s, `make
+  formal` 939 s, `make lint` 660 s, `make mutants` 331 s). The `.ci/run` of commit 8168f97, on
+  eight processors that ran nothing else, passed in 1,431 s. The `.ci/run` of commit 8db9228, whose
   CI inputs differ only in the target of the key store's split proof, pinned to processors 0 and 1
   (`taskset -c 0,1`) while the release runs used processors 2 to 7, was stopped after 6,100 s
   still in `make test`, with `make formal` (1,244 s), `make mutants` (1,536 s), `make lint`
