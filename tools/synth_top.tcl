@@ -3,7 +3,8 @@
 # UNITS is a quoted list of instance names whose worst endpoints the summary lists.
 # SYNTH_MARGIN in the environment, in ns, is taken from every path as a setup uncertainty, so a
 # met clock leaves that much on each path by the estimate. SYNTH_ENDPOINTS, a list of register
-# name patterns, adds the worst endpoint of each to the summary.
+# name patterns, adds the worst endpoint of each to the summary. SYNTH_EFFORT, if set, is the
+# effort of the synthesize command (low, medium, high or max).
 
 set macros [lassign $argv top filelist sdc outdir cfg threads units]
 file mkdir $outdir
@@ -44,11 +45,14 @@ if {$margin > 0} {
   set_clock_uncertainty -setup $margin [all_clocks]
 }
 set_thread_count $threads
-if {[info exists ::env(SYNTH_STAGES_DIR)] && $::env(SYNTH_STAGES_DIR) ne ""} {
-  synthesize -stages $::env(SYNTH_STAGES_DIR)
-} else {
-  synthesize
+set options {}
+if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
+  lappend options -effort $::env(SYNTH_EFFORT)
 }
+if {[info exists ::env(SYNTH_STAGES_DIR)] && $::env(SYNTH_STAGES_DIR) ne ""} {
+  lappend options -stages $::env(SYNTH_STAGES_DIR)
+}
+synthesize {*}$options
 write_netlist $outdir/$top.v
 
 # REPORTS

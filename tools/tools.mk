@@ -35,11 +35,13 @@ SIM_RUNTIME_MARK ?= ^\s+Time: [0-9]+\s+Scope:
 # in OUTDIR/summary.txt. STAGES, if given, is the folder for the inner stages that guide the
 # equivalence checker. SYNTH_MARGIN (ns) is a setup margin that every path must keep besides.
 # SYNTH_ENDPOINTS, a list of register name patterns, adds the worst endpoint of each to the summary.
+# SYNTH_EFFORT, if set, is the synthesis effort (low, medium, high or max).
 SYNTH_THREADS   ?= 2
 SYNTH_MARGIN    ?= 0
 SYNTH_ENDPOINTS ?=
+SYNTH_EFFORT    ?=
 synth_top = mkdir -p $(4) && TMPDIR=/tmp SYNTH_STAGES_DIR=$(8) SYNTH_MARGIN=$(SYNTH_MARGIN) \
-  SYNTH_ENDPOINTS="$(SYNTH_ENDPOINTS)" $(SYNTH) tools/synth_top.tcl $(1) $(2) $(3) $(4) "$(5)" \
+  SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_ENDPOINTS="$(SYNTH_ENDPOINTS)" $(SYNTH) tools/synth_top.tcl $(1) $(2) $(3) $(4) "$(5)" \
   $(SYNTH_THREADS) "$(7)" $(6) > $(4)/synth.log 2>&1 || { tail -30 $(4)/synth.log; exit 1; }; \
   { grep -E '\[FLOW-04[0-7]\]|\[SDC-002\]' $(4)/synth.log || true; \
     sed -n '/^SUMMARY-BEGIN$$/,/^SUMMARY-END$$/p' $(4)/synth.log | sed '1d;$$d'; \
