@@ -681,7 +681,7 @@ module tb_sched;
     job = '0;
     sub_valid = 1'b0;
     sub = '0;
-    kg_free <= '0;
+    kg_free <= '1;
     halt <= '0;
     part_reset <= '0;
     entropy_fail <= 1'b0;

@@ -421,6 +421,7 @@ task automatic open_request(int part, int id, int unsigned length);
   job_reset[part][id] = 1'b0;
   job_dispatches[part][id] = 0;
   outstanding[part]++;
+  kg_free[part] <= 1'b0;
 endtask
 
 task automatic send_sub(int part, int id, opcode_e opcode, int unsigned cost, logic last,

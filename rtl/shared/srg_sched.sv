@@ -198,26 +198,6 @@ module srg_sched
                              && slot_free_i[core] != 2'b00;
   end
 
-  // NEWLY BACKLOGGED
-  // An arrival counts only while none of the partition's jobs holds a core or a CRT record,
-  // because a busy partition's queue runs empty between its staged jobs. The holds are read from
-  // registers, so an arrival in the cycle the last hold ends does not count.
-  logic [NumParts-1:0] holding;
-
-  always_comb begin
-    for (int part = 0; part < NumParts; part++) begin
-      holding[part] = 1'b0;
-      for (int core = 0; core < NumCores; core++) begin
-        holding[part] |= run_q[core].valid && 32'(run_q[core].part) == part;
-      end
-      for (int entry = 0; entry < NumEntries; entry++) begin
-        holding[part] |= crt_q[entry].valid && 32'(crt_q[entry].job.part) == part;
-      end
-    end
-  end
-
-  assign arrive_idle = (queue_arrive_idle | sub_arrive) & ~holding;
-
   // ELIGIBILITY SNAPSHOT
   // Registered every cycle. Between the snapshot and the dispatch only dispatch itself can take
   // a core, slot, entry, lock or entropy word, so a stale snapshot is safe apart from reset, halt
@@ -337,6 +317,28 @@ module srg_sched
   );
 
   assign go_dispatch = go_head || go_second;
+
+  // NEWLY BACKLOGGED
+  // An arrival counts only while the partition holds no core, no CRT record and no key-generation
+  // context, because a busy partition's queue runs empty between its staged jobs and between the
+  // sub-jobs of a generation. A dispatch holds from its own cycle, since the run record is loaded
+  // only at its end. The other holds are read from registers, so an arrival in the cycle the last
+  // hold ends does not count.
+  logic [NumParts-1:0] holding;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      holding[part] = !kg_free_i[part] || (go_head && act_part_q == PartW'(part));
+      for (int core = 0; core < NumCores; core++) begin
+        holding[part] |= run_q[core].valid && 32'(run_q[core].part) == part;
+      end
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        holding[part] |= crt_q[entry].valid && 32'(crt_q[entry].job.part) == part;
+      end
+    end
+  end
+
+  assign arrive_idle = (queue_arrive_idle | sub_arrive) & ~holding;
 
   always_comb begin
     queue_pop = '0;
