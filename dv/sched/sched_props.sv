@@ -1,4 +1,4 @@
-// Round-robin order, request hand-over and sub-job charge properties of srg_sched, bound into its testbench.
+// Round robin, request hand-over, charge and light-load properties of srg_sched, bound into its testbench.
 module srg_sched_props
   import srg_pkg::*;
   import srg_keygen_pkg::*;
@@ -29,12 +29,16 @@ module srg_sched_props
     input logic                                           act_rr,
     input logic      [            CFG.num_partitions-1:0] act_rr_candidates,
     input logic      [clog2_min1(CFG.num_partitions)-1:0] rr_last,
+    input logic      [            CFG.num_partitions-1:0] fresh,
+    input run_t      [                 CFG.num_cores-1:0] run,
+    input crt_t      [                 CFG.num_cores-1:0] record,
     input logic                                           charge_valid,
     input part_id_t                                       charge_part,
     input cost_t                                          charge
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
+  localparam int unsigned NumCores = CFG.num_cores;
 
   // Written apart from the scheduler's own pick.
   function automatic int unsigned ring_next(logic [NumParts-1:0] request, int unsigned last);
@@ -66,7 +70,34 @@ module srg_sched_props
     end
   end
 
+  // HOLDS BY PARTITION
+  logic [NumParts-1:0] owns_core;
+  logic [NumParts-1:0] owns_entry;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      owns_core[part]  = 1'b0;
+      owns_entry[part] = 1'b0;
+      for (int core = 0; core < NumCores; core++) begin
+        owns_core[part] |= run[core].valid && 32'(run[core].part) == part;
+      end
+      for (int entry = 0; entry < NumCores; entry++) begin
+        owns_entry[part] |= record[entry].valid && 32'(record[entry].job.part) == part;
+      end
+    end
+  end
+
   // PROPERTIES
+  for (genvar part = 0; part < NumParts; part++) begin : g_part
+    fresh_holds_nothing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fresh[part] |-> !owns_core[part] && !owns_entry[part])
+    else $error("partition %0d newly backlogged while it holds a core or CRT entry", part);
+  end
+
+  fresh_pair :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(fresh) >= 2);
+
   rr_pick_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     act == ACT_HEAD && act_rr |->
@@ -137,6 +168,9 @@ bind srg_sched srg_sched_props #(
     .act_rr           (u_pick.act_rr_q),
     .act_rr_candidates(u_pick.act_rr_candidates_q),
     .rr_last          (u_pick.rr_last_q),
+    .fresh            (u_pick.fresh_q),
+    .run              (run_q),
+    .record           (crt_q),
     .charge_valid     (charge_valid),
     .charge_part      (charge_part),
     .charge           (charge)

@@ -291,6 +291,11 @@ module sched_formal
   cost_t     [NumCores-1:0]               record_cost;
   cost_t     [NumCores-1:0]               record_used;
 
+  logic      [NumParts-1:0]               fresh;
+  logic      [NumParts-1:0]               arrive_idle;
+  part_id_t  [NumCores-1:0]               run_part;
+  part_id_t  [NumCores-1:0]               record_part;
+
   logic                                   go_reject;
   logic                                   act_sub;
   logic      [NumParts-1:0]               queue_pop;
@@ -322,12 +327,15 @@ module sched_formal
   assign quantum = dut.u_deficit.quantum_q;
   assign head_valid = dut.u_queue.head_valid_q;
   assign head = dut.u_queue.head_q;
+  assign fresh = dut.u_pick.fresh_q;
+  assign arrive_idle = dut.arrive_idle;
 
   for (genvar core = 0; core < NumCores; core++) begin : g_run_probe
     assign run_valid[core] = dut.run_q[core].valid;
     assign run_half[core] = dut.run_q[core].half;
     assign run_entry[core] = dut.run_q[core].entry;
     assign run_charge[core] = dut.run_q[core].charge;
+    assign run_part[core] = dut.run_q[core].part;
     assign done_pending[core] = dut.done_pending_q[core];
     assign done_used[core] = dut.u_done.done_q[core].used;
   end
@@ -338,6 +346,7 @@ module sched_formal
     assign record_first[entry] = leg_e'(dut.crt_q[entry].first);
     assign record_second[entry] = leg_e'(dut.crt_q[entry].second);
     assign record_cost[entry] = dut.crt_q[entry].job.cost;
+    assign record_part[entry] = dut.crt_q[entry].job.part;
     assign record_used[entry] = dut.crt_q[entry].used;
   end
 
@@ -355,6 +364,23 @@ module sched_formal
         end else begin
           wait_q[part] <= '0;
         end
+      end
+    end
+  end
+
+  // HOLDS BY PARTITION
+  logic [NumParts-1:0] owns_core;
+  logic [NumParts-1:0] owns_entry;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      owns_core[part]  = 1'b0;
+      owns_entry[part] = 1'b0;
+      for (int core = 0; core < NumCores; core++) begin
+        owns_core[part] |= run_valid[core] && 32'(run_part[core]) == part;
+      end
+      for (int entry = 0; entry < NumCores; entry++) begin
+        owns_entry[part] |= record_valid[entry] && 32'(record_part[entry]) == part;
       end
     end
   end
@@ -387,6 +413,8 @@ module sched_formal
         deficit_capped : assert ($signed(deficit[part]) <= $signed(quantum[part]));
         deficit_bounded : assert ($signed(deficit[part]) >= -$signed(DeficitW'(MaxCost)));
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
+        fresh_holds_nothing : assert (!fresh[part] || (!owns_core[part] && !owns_entry[part]));
+        held_context_not_fresh : assert (!(kg_held_q[part] && arrive_idle[part]));
       end
     end
   end
@@ -427,6 +455,8 @@ module sched_formal
       bound_reached : cover (wait_q[NumParts-1] == 4'(NumParts - 1));
       debt_reached : cover ($signed(deficit[0]) < 0);
       sub_job_run : cover (sub_end_valid && !sub_end.aborted && sub_end.used != '0);
+      fresh_pair_with_sub_job :
+      cover (part_reset_i == '0 && $countones(fresh) >= 2 && (fresh & sub_valid) != '0);
     end
   end
 
