@@ -955,8 +955,9 @@ Between two of its steps a context waits for at most seven other contexts' steps
 cycles (2.8 ms). No step waits for entropy, so the time a generation spends outside its sub-jobs
 is bounded by its steps, these waits, the issue of each sub-job and the time the entropy input
 takes to deliver ``ceil(n / 128)`` words for each candidate. The executor uses no core, and every
-core cycle of a generation is a sub-job dispatched under the scheduler's rules, so the light-load
-bound and the weights of `Scheduling`_ hold while generations run.
+core cycle of a generation is a sub-job dispatched under the scheduler's rules. Only the first
+sub-job of a generation can take the light-load priority, so the light-load bound and the weights of
+`Scheduling`_ hold while generations run.
 
 Scheduling
 ----------
@@ -988,15 +989,22 @@ partition whose alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM
 partitions are not affected.
 
 A partition becomes newly backlogged when a job or a key-generation sub-job reaches its empty queue
-while none of its jobs holds a core or a CRT hand-over entry. A job holds its core from its dispatch
-until the scheduler takes its end report. An RSA-CRT job holds its entry from the dispatch of its
-first half until the job completes, which covers a first half that has ended and a second half that
-is pending. A job that reaches the empty queue in the cycle in which the scheduler takes the end of
-the partition's last holding job does not count, because the hold is still seen in that cycle. The
-queue manager stages a partition's jobs one at a time, so a busy partition's queue runs empty after
-each dispatch, but its next job arrives while earlier ones hold cores and gains no priority. A
-partition that was idle therefore takes the first core to free ahead of partitions that stay
-backlogged, if its deficit is not negative.
+while the partition holds none of the following:
+
+- a core, from the dispatch cycle of one of its jobs until the scheduler takes that job's end
+  report;
+- a CRT hand-over entry, from the dispatch of a job's first half until the job completes;
+- its key-generation context, from the cycle a request is handed to the context until the
+  generation ends.
+
+A job that arrives in the cycle in which the last hold ends does not count. The queue manager stages
+a partition's jobs one at a time and a generation issues its sub-jobs one at a time, so a busy
+partition's queue runs empty between them, but its next job arrives during a hold and gains no
+priority. A partition that was idle therefore takes the first core to free ahead of partitions that
+stay backlogged, if its deficit is not negative. Several newly backlogged partitions are served in
+ring order from the partition after the last round-robin pick. The state ends at the partition's
+next dispatch, at an entropy reject of its head or at a reset of the partition. A partition that is
+in debt or halted keeps it.
 
 An RSA-CRT job runs as two halves on two different cores (on the same core in a one-core build). A
 first half is dispatched only when a CRT hand-over entry is free, and its second half is served with
@@ -1005,8 +1013,11 @@ job completes once, when neither half is pending or running. Two halves that use
 prime never run at the same time, because each updates the prime's blinding pair.
 
 The core work of a key generation runs as sub-jobs of its partition (`Key generation`_). A
-partition's waiting sub-job goes ahead of its queued jobs and follows the same deficit and
-light-load rules, so one tenant's long RSA key generation never holds another tenant's request.
+partition's waiting sub-job goes ahead of its queued jobs and follows the same deficit rules. The
+first sub-job of a generation keeps the light-load priority that its request took on arrival, and
+later sub-jobs arrive while the context is held and take none. After its first sub-job, a long RSA
+key generation is therefore served as a partition that stays backlogged, and another tenant's newly
+backlogged request goes ahead of it.
 
 Charging
 ~~~~~~~~
