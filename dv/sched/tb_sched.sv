@@ -96,11 +96,15 @@ module tb_sched;
   logic                                                    kg_req_valid;
   job_t                                                    kg_req;
   logic                        [NP-1:0]                    kg_free;
+  logic                        [NP-1:0]                    kg_active;
   logic                                                    sub_valid;
   logic                                                    sub_ready;
   srg_keygen_pkg::kg_sub_t                                 sub;
   logic                                                    sub_end_valid;
   srg_keygen_pkg::kg_sub_end_t                             sub_end;
+
+  // A request counts as open from the stub's hand-over until its context is reported free.
+  assign kg_active = ~kg_free;
 
   srg_sched #(
       .CFG  (CFG),
@@ -115,6 +119,7 @@ module tb_sched;
       .kg_req_valid_o   (kg_req_valid),
       .kg_req_o         (kg_req),
       .kg_free_i        (kg_free),
+      .kg_active_i      (kg_active),
       .sub_valid_i      (sub_valid),
       .sub_ready_o      (sub_ready),
       .sub_i            (sub),

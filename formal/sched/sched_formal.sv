@@ -11,6 +11,7 @@ module sched_formal
     input logic                                sub_valid_i,
     input kg_sub_t                             sub_i,
     input logic       [2:0]                    kg_free_i,
+    input logic       [2:0]                    kg_active_i,
     input logic       [2:0]                    halt_i,
     input logic       [2:0]                    part_reset_i,
     input logic                                entropy_fail_i,
@@ -160,6 +161,7 @@ module sched_formal
       .kg_req_valid_o   (kg_req_valid),
       .kg_req_o         (kg_req),
       .kg_free_i        (kg_free_i),
+      .kg_active_i      (kg_active_i),
       .sub_valid_i      (sub_valid_i),
       .sub_ready_o      (sub_ready),
       .sub_i            (sub_i),
@@ -251,7 +253,8 @@ module sched_formal
   always_comb begin
     if (sub_valid_i) assume (kg_held_q[sub_i.job.part[1:0]] || part_reset_i[sub_i.job.part[1:0]]);
     for (int part = 0; part < NumParts; part++) begin
-      if (kg_held_q[part]) assume (!kg_free_i[part]);
+      if (kg_held_q[part]) assume (!kg_free_i[part] && kg_active_i[part]);
+      if (kg_active_i[part]) assume (!kg_free_i[part]);
     end
   end
 

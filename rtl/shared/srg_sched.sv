@@ -27,6 +27,7 @@ module srg_sched
     output logic                              kg_req_valid_o,
     output job_t                              kg_req_o,
     input  logic     [CFG.num_partitions-1:0] kg_free_i,
+    input  logic     [CFG.num_partitions-1:0] kg_active_i,  // request fetched or context open
     input  logic                              sub_valid_i,
     output logic                              sub_ready_o,
     input  sub_t                              sub_i,
@@ -319,16 +320,17 @@ module srg_sched
   assign go_dispatch = go_head || go_second;
 
   // NEWLY BACKLOGGED
-  // An arrival counts only while the partition holds no core, no CRT record and no key-generation
-  // context, because a busy partition's queue runs empty between its staged jobs and between the
-  // sub-jobs of a generation. A dispatch holds from its own cycle, since the run record is loaded
-  // only at its end. The other holds are read from registers, so an arrival in the cycle the last
-  // hold ends does not count.
+  // An arrival counts only while the partition holds no core, no CRT record and no key generation,
+  // because a busy partition's queue runs empty between its staged jobs and between the sub-jobs
+  // of a generation. kg_free_i cannot stand for the generation, because it is low for every
+  // partition while one request is fetched. A dispatch holds from its own cycle, since the run
+  // record is loaded only at its end. The other holds are read from registers, so an arrival in
+  // the cycle the last hold ends does not count.
   logic [NumParts-1:0] holding;
 
   always_comb begin
     for (int part = 0; part < NumParts; part++) begin
-      holding[part] = !kg_free_i[part] || (go_head && act_part_q == PartW'(part));
+      holding[part] = kg_active_i[part] || (go_head && act_part_q == PartW'(part));
       for (int core = 0; core < NumCores; core++) begin
         holding[part] |= run_q[core].valid && 32'(run_q[core].part) == part;
       end

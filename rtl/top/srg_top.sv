@@ -171,6 +171,7 @@ module srg_top
   logic                kg_job_valid;
   job_t                kg_job;
   logic [NumParts-1:0] kg_sched_free;
+  logic [NumParts-1:0] kg_active;
   logic                kg_req_valid;
   kg_req_t             kg_request;
   logic [NumParts-1:0] kg_free;
@@ -478,6 +479,7 @@ module srg_top
       .kg_req_valid_o   (kg_job_valid),
       .kg_req_o         (kg_job),
       .kg_free_i        (kg_sched_free),
+      .kg_active_i      (kg_active),
       .sub_valid_i      (kg_sub_valid),
       .sub_ready_o      (kg_sub_ready),
       .sub_i            (kg_sub),
@@ -509,6 +511,8 @@ module srg_top
   );
 
   // KEY GENERATOR
+  assign kg_active = ~kg_free | ~kg_fetch_idle;
+
   srg_keygen_fetch #(
       .CFG(CFG)
   ) u_keygen_fetch (
