@@ -54,7 +54,7 @@ ci-run-%: FORCE
 # README.md, and beside its list the message of its failed checks (KNOWN_MESSAGE_<target>, a
 # regular expression), their number (KNOWN_CHECKS_<target>) and the simulator's log
 # (KNOWN_LOG_<target>). The rule is given in the test plan (Known failures).
-KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING)
+KNOWN_FAILING := $(TOP_KNOWN_FAILING) $(KEYGEN_KNOWN_FAILING) $(SCHED_KNOWN_FAILING)
 
 # Of the performance runs on the default build, the flooding run fits the time of CI and runs
 # with the tests. The signature rate and fairness runs take over twice as long and stay separate

@@ -202,6 +202,7 @@ module tb_sched;
   logic job_reset[NP][IDS];  // partition reset while the job was here
   longint unsigned job_ready_at[NP][IDS];
   longint unsigned job_start_at[NP][IDS];
+  int unsigned job_free_in[NP][IDS];  // cycles from hand-off to the first free core
   int job_dispatches[NP][IDS];
   int job_ho_frees[NP][IDS];
   int unsigned next_id[NP];
@@ -617,6 +618,30 @@ module tb_sched;
     outstanding[part]--;
   endtask
 
+  // FIRST FREE CORE
+  // Read just after a clock edge, so the cores' state is that of the cycle the edge ended. A core
+  // holds its job up to and including the cycle of its end report.
+  function automatic int unsigned first_free_in();
+    int unsigned remaining = '1;
+    for (int core = 0; core < NC; core++) begin
+      int unsigned left;
+      if (dispatch_valid[core]) begin
+        left = job_length[int'(dispatch.job.part)][int'(dispatch.job.job_id)][
+            (dispatch.half == HALF_SECOND) ? 1 : 0];
+      end else if (core_done_valid[core]) begin
+        left = 1;
+      end else if (cores[core].busy) begin
+        left = cores[core].length - cores[core].age;
+      end else begin
+        left = 0;
+      end
+      if (left < remaining) begin
+        remaining = left;
+      end
+    end
+    return remaining;
+  endfunction
+
   // JOB SOURCE
   function automatic job_t make_job(int part, int id, opcode_e opcode, int unsigned cost,
                                     logic is_public, int key);
@@ -670,6 +695,7 @@ module tb_sched;
       @(posedge clk);
     end while (!job_ready);
     job_ready_at[part][id] = cycle;
+    job_free_in[part][id] = first_free_in();
     #1;
     job_valid = 1'b0;
   endtask
@@ -854,6 +880,276 @@ module tb_sched;
     check_charges(name);
   endtask
 
+  // KEY GENERATOR STUB
+  // Sub-job ends as they are reported, and requests as they are handed to a context.
+  srg_keygen_pkg::kg_sub_end_t sub_end_log[$];
+  int kg_handed[NP][IDS];
+
+  always @(posedge clk) begin
+    if (rst_n && sub_end_valid) begin
+      sub_end_log.push_back(sub_end);
+      if (trace) begin
+        $display("%0d: sub-job end %0d status %0h used %0d aborted %0b", cycle, sub_end.part,
+                 sub_end.status, sub_end.used, sub_end.aborted);
+      end
+    end
+    if (rst_n && kg_req_valid) begin
+      kg_handed[int'(kg_req.part)][int'(kg_req.job_id)]++;
+    end
+  end
+
+  task automatic open_request(int part, int id, int unsigned length);
+    job_state[part][id] = JOB_WAITING;
+    job_desc[part][id] = make_job(part, id, OP_RSA_KEYGEN, 0, 1'b0, 0);
+    job_length[part][id][0] = length;
+    job_length[part][id][1] = 0;
+    job_fault[part][id][0] = ST_OK;
+    job_fault[part][id][1] = ST_OK;
+    job_used[part][id] = 0;
+    job_cancelled[part][id] = 1'b0;
+    job_reset[part][id] = 1'b0;
+    job_dispatches[part][id] = 0;
+    outstanding[part]++;
+    kg_free[part] <= 1'b0;
+  endtask
+
+  task automatic send_sub(int part, int id, opcode_e opcode, int unsigned cost, logic last,
+                          logic finish, status_e status, cost_t carried, int words = 0);
+    srg_keygen_pkg::kg_sub_t value;
+    value = '0;
+    value.job = make_job(part, id, opcode, cost, 1'b0, 0);
+    value.job.entropy_words = ENTROPY_CNT_W'(words);
+    value.last = last;
+    value.finish = finish;
+    value.status = status;
+    value.carried = carried;
+    @(negedge clk);
+    sub_valid = 1'b1;
+    sub = value;
+    do begin
+      @(posedge clk);
+    end while (!sub_ready);
+    job_ready_at[part][id] = cycle;
+    job_free_in[part][id] = first_free_in();
+    #1;
+    sub_valid = 1'b0;
+  endtask
+
+  task automatic wait_sub_end(int part, output srg_keygen_pkg::kg_sub_end_t report,
+                              input int unsigned limit = 100_000);
+    int unsigned waited = 0;
+    while (waited < limit) begin
+      int index = -1;
+      foreach (sub_end_log[position]) begin
+        if (index < 0 && sub_end_log[position].part == part_id_t'(part)) index = position;
+      end
+      if (index >= 0) begin
+        report = sub_end_log[index];
+        sub_end_log.delete(index);
+        return;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    fail($sformatf("no sub-job end for partition %0d", part));
+    report = '0;
+  endtask
+
+  // Rounds of one request, each offered in the cycle after the end report of the one before, as
+  // the key generator offers them, then the last sub-job. The context is free once it has ended.
+  logic generation_done;
+
+  task automatic run_generation(int part, int id, int unsigned length, int rounds);
+    cost_t carried = '0;
+    generation_done = 1'b0;
+    for (int round = 0; round <= rounds; round++) begin
+      logic last;
+      last = round == rounds;
+      send_sub(part, id, last ? OP_KG_RSA_PREP : OP_KG_MR_ROUND, length, last, 1'b0, ST_OK,
+               carried, 2);
+      do begin
+        @(negedge clk);
+      end while (!(sub_end_valid && sub_end.part == part_id_t'(part)));
+      carried += sub_end.used;
+    end
+    kg_free[part] <= 1'b1;
+    generation_done = 1'b1;
+  endtask
+
+  // LIGHT-LOAD BOUND
+  // A job of a partition in credit must start within the run time left on the first core to free
+  // at its hand-off, plus 200 cycles.
+  task automatic check_light(string name, int part, int id);
+    longint unsigned waited;
+    wait_dispatches(part, id, 1);
+    if (job_dispatches[part][id] != 0) begin
+      waited = job_start_at[part][id] - job_ready_at[part][id];
+      $display("tb_sched: %s partition %0d waited %0d cycles, first core free after %0d", name,
+               part, waited, job_free_in[part][id]);
+      if (waited > longint'(job_free_in[part][id]) + 200) begin
+        fail($sformatf(
+             "%s: partition %0d waited %0d cycles, first core free after %0d",
+             name,
+             part,
+             waited,
+             job_free_in[part][id]
+             ));
+      end
+    end
+  endtask
+
+  // LIGHT JOB BESIDE A KEY GENERATION
+  // The generating partition's rounds follow each other on one core, and the busy partition holds
+  // the other cores until the light job's bound has passed. The light job is handed over at an
+  // offset from the dispatch of the third round. On one core, two short jobs of the light
+  // partition first leave the ring pointer on it, so the generating partition is ahead of it in
+  // ring order.
+  task automatic light_beside_generation(int busy, int generating, int light,
+                                         int unsigned length, int unsigned offset, string name);
+    int id;
+    int light_id;
+    reset_all();
+    base_quantum <= cost_t'(50000);
+    sub_end_log.delete();
+    @(posedge clk);
+    if (NC == 1) begin
+      submit(light, OP_RSA_MODEXP, 300, 1'b0, 0, id);
+      submit(light, OP_RSA_MODEXP, 300, 1'b0, 0, id);
+      wait_idle();
+    end
+    for (int core = 1; core < NC; core++) begin
+      submit(busy, OP_RSA_MODEXP, 16000 + 100 * core, 1'b0, 0, id);
+    end
+
+    open_request(generating, 9, length);
+    fork
+      run_generation(generating, 9, length, 5);
+    join_none
+    wait_dispatches(generating, 9, 3);
+    while (cycle < job_start_at[generating][9] + longint'(offset)) begin
+      @(posedge clk);
+    end
+    submit(light, OP_RSA_MODEXP, 1000, 1'b0, 0, light_id);
+    check_light($sformatf("%s offset %0d", name, job_ready_at[light][light_id]
+                          - job_start_at[generating][9]), light, light_id);
+
+    wait (generation_done);
+    wait_idle();
+    check_charges(name);
+  endtask
+
+  // FIRST ROUND OF A GENERATION AFTER IDLE
+  // The generating partition was idle, so its request is newly backlogged when it arrives, and its
+  // first round must meet the light-load bound though the context is busy from the request on.
+  // The holder's second job leaves the ring pointer on it, and the backlog partition has two jobs
+  // queued behind its running ones.
+  task automatic first_round_after_idle(int backlog, int holder, int generating,
+                                        int unsigned delay, string name);
+    int id;
+    int request_id;
+    reset_all();
+    base_quantum <= cost_t'(50000);
+    sub_end_log.delete();
+    @(posedge clk);
+    for (int core = 0; core < NC; core++) begin
+      submit((core < NC / 2) ? backlog : holder, OP_RSA_MODEXP, 8000 + 700 * core, 1'b0, 0, id);
+      wait_dispatches((core < NC / 2) ? backlog : holder, id, 1);
+    end
+    submit(backlog, OP_RSA_MODEXP, 4000, 1'b0, 0, id);
+    submit(backlog, OP_RSA_MODEXP, 4000, 1'b0, 0, id);
+
+    submit(generating, OP_RSA_KEYGEN, 0, 1'b0, 0, request_id);
+    job_length[generating][request_id][0] = 3000;
+    kg_handed[generating][request_id] = 0;
+    while (kg_handed[generating][request_id] == 0) begin
+      @(negedge clk);
+    end
+    kg_free[generating] <= 1'b0;
+    repeat (delay) @(posedge clk);
+    fork
+      run_generation(generating, request_id, 3000, 1);
+    join_none
+    check_light($sformatf("%s delay %0d", name, delay), generating, request_id);
+
+    wait (generation_done);
+    wait_idle();
+    check_charges(name);
+  endtask
+
+  // QUEUE JOB IN THE CYCLE OF A ROUND'S DISPATCH
+  // The busy partition holds every core, so the generating partition's round waits for the first
+  // to free. A queue job of the generating partition is handed over in the cycle given (from the
+  // reset), or 100 cycles after the round's dispatch if none is, and the light job then waits
+  // behind both for the core the round holds. On one core a short job first leaves the ring
+  // pointer on the busy partition, which is the light one.
+  task automatic light_behind_queue_job(int busy, int generating, int light, int target,
+                                        output int offset, output int dispatch_at);
+    longint unsigned start;
+    int id;
+    int queue_id;
+    int light_id;
+    reset_all();
+    start = cycle;
+    base_quantum <= cost_t'(50000);
+    sub_end_log.delete();
+    if (NC == 1) begin
+      submit(busy, OP_RSA_MODEXP, 300, 1'b0, 0, id);
+    end
+    submit(busy, OP_RSA_MODEXP, 3000, 1'b0, 0, id);
+    for (int core = 1; core < NC; core++) begin
+      submit(busy, OP_RSA_MODEXP, 20000 + 100 * core, 1'b0, 0, id);
+    end
+    wait_dispatches(busy, id, 1);
+
+    open_request(generating, 9, 3000);
+    fork
+      run_generation(generating, 9, 3000, 1);
+    join_none
+    if (target >= 0) begin
+      while (cycle + 1 < start + longint'(target)) begin
+        @(posedge clk);
+      end
+    end else begin
+      wait_dispatches(generating, 9, 1);
+      repeat (100) @(posedge clk);
+    end
+    submit(generating, OP_RSA_MODEXP, 6000, 1'b0, 0, queue_id);
+    wait_dispatches(generating, 9, 1);
+    offset = int'(job_ready_at[generating][queue_id]) - int'(job_start_at[generating][9]);
+    dispatch_at = int'(job_start_at[generating][9] - start);
+
+    while (cycle < job_start_at[generating][9] + 60) begin
+      @(posedge clk);
+    end
+    submit(light, OP_RSA_MODEXP, 1000, 1'b0, 0, light_id);
+    check_light($sformatf("light_same_cycle offset %0d", offset), light, light_id);
+    wait (generation_done);
+    wait_idle();
+    check_charges("light_same_cycle");
+  endtask
+
+  // The first run finds the round's dispatch, and the others hand the queue job over around it.
+  // Every offset from -5 to 5 must have been reached.
+  task automatic light_same_cycle_sweep(int busy, int generating, int light);
+    logic reached[-5:5] = '{default: 1'b0};
+    int offset;
+    int dispatch_at;
+    light_behind_queue_job(busy, generating, light, -1, offset, dispatch_at);
+    for (int wanted = -6; wanted <= 6; wanted++) begin
+      int seen;
+      light_behind_queue_job(busy, generating, light, dispatch_at + wanted, offset, seen);
+      if (offset >= -5 && offset <= 5) begin
+        reached[offset] = 1'b1;
+      end
+    end
+    foreach (reached[position]) begin
+      if (!reached[position]) begin
+        fail($sformatf("light_same_cycle: no queue job at offset %0d from the round's dispatch",
+                       position));
+      end
+    end
+  endtask
+
 `ifdef TB_ONE_CORE
   `include "tb_sched_one_core.svh"
 `else
@@ -869,6 +1165,8 @@ module tb_sched;
 `ifdef TB_ONE_CORE
     if (only == "" || only == "one_core") test_one_core();
     if (only == "" || only == "light_staged") test_light_staged();
+    if (only == "" || only == "light_generation") test_light_generation();
+    if (only == "" || only == "light_same_cycle") test_light_same_cycle();
 `else
     if (only == "" || only == "order") test_order();
     if (only == "" || only == "crt_basic") test_crt_basic();
@@ -881,6 +1179,9 @@ module tb_sched;
     if (only == "" || only == "light_staged") test_light_staged();
     if (only == "" || only == "fairness") test_fairness();
     if (only == "" || only == "subjobs") test_subjobs();
+    if (only == "" || only == "light_generation") test_light_generation();
+    if (only == "" || only == "light_same_cycle") test_light_same_cycle();
+    if (only == "fair_staged") test_fair_staged();
 `endif
     if (errors == 0) begin
       $display("sched: %0d passed, 0 failed", tests_passed);

@@ -30,3 +30,29 @@ task automatic test_light_staged();
   light_beside_staged(1, 0, 4, "light_staged_1");
   finish_test("light_staged", errors_at_start);
 endtask
+
+// A generation of partition 0 beside light partition 1, at round lengths that end the rounds on
+// every frame phase, then a generation of partition 0 from idle while partition 1 holds the core
+// and has a job queued. With two partitions, ring order alone puts the first round ahead there.
+task automatic test_light_generation();
+  int errors_at_start = errors;
+  int unsigned delays[3] = '{150, 1201, 2403};
+  for (int unsigned length = 3000; length < 3005; length++) begin
+    int unsigned offsets[6] = '{200, length / 2, length - 40, length - 7, length - 2, length + 1};
+    foreach (offsets[index]) begin
+      light_beside_generation(1, 0, 1, length, offsets[index],
+                              $sformatf("light_generation length %0d", length));
+    end
+  end
+  foreach (delays[index]) begin
+    first_round_after_idle(1, 1, 0, delays[index], "light_generation first round");
+  end
+  finish_test("light_generation", errors_at_start);
+endtask
+
+// Partition 0's queue job at each offset around its round's dispatch, light partition 1 behind.
+task automatic test_light_same_cycle();
+  int errors_at_start = errors;
+  light_same_cycle_sweep(1, 0, 1);
+  finish_test("light_same_cycle", errors_at_start);
+endtask

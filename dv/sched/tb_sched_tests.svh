@@ -388,82 +388,118 @@ task automatic test_fairness();
   finish_test("fairness", errors_at_start);
 endtask
 
+// FAIRNESS WITH A STAGED PARTITION
+// As in the fairness test, but the weight-8 partition's jobs are handed over one at a time, each
+// 10 cycles after the dispatch of the one before, so its queue runs empty while it holds cores
+// and has credit. The shares are checked together, so a miss is one failed check.
+task automatic test_fair_staged();
+  int errors_at_start = errors;
+  int id;
+  int unsigned weights[4] = '{1, 2, 4, 8};
+  int staged = 3;
+  int staged_id = -1;
+  int unsigned stage_gap = 10;
+  longint unsigned start_held[4];
+  longint unsigned total;
+  longint unsigned run_cycles = 2_000_000;
+  longint unsigned warmup = 100_000;
+  longint unsigned stop_at;
+  logic measuring = 1'b0;
+  logic missed = 1'b0;
+  reset_all();
+  base_quantum <= cost_t'(4096);
+  for (int part = 0; part < 4; part++) begin
+    part_cfg[part] <= '{weight: 8'(weights[part]), quota: 4'd8};
+  end
+  @(posedge clk);
+  stop_at = cycle + warmup + run_cycles;
+  while (cycle < stop_at) begin
+    logic submitted = 1'b0;
+    if (!measuring && cycle >= stop_at - run_cycles) begin
+      measuring = 1'b1;
+      for (int part = 0; part < 4; part++) begin
+        start_held[part] = held[part];
+      end
+    end
+
+    if (outstanding[staged] < 8 && (staged_id < 0 || (job_dispatches[staged][staged_id] != 0
+        && cycle >= job_start_at[staged][staged_id] + longint'(stage_gap)))) begin
+      submit(staged, OP_RSA_MODEXP, 2000 + $urandom_range(6000), 1'b0, 0, staged_id);
+      submitted = 1'b1;
+    end
+    for (int part = 0; part < 4 && !submitted; part++) begin
+      if (part != staged && outstanding[part] < 7) begin
+        submit(part, OP_RSA_MODEXP, 2000 + $urandom_range(6000), 1'b0, 0, id);
+        submitted = 1'b1;
+      end
+    end
+    if (!submitted) begin
+      @(posedge clk);
+    end
+  end
+
+  total = 0;
+  for (int part = 0; part < 4; part++) begin
+    total += held[part] - start_held[part];
+  end
+  for (int part = 0; part < 4; part++) begin
+    real share;
+    real expected;
+    share = real'(held[part] - start_held[part]) / real'(total);
+    expected = real'(weights[part]) / 15.0;
+    $display("tb_sched: fair_staged partition %0d weight %0d share %0.4f expected %0.4f (%0.2f%%)",
+             part, weights[part], share, expected, 100.0 * (share - expected) / expected);
+    if (share < expected * 0.95 || share > expected * 1.05) begin
+      missed = 1'b1;
+    end
+  end
+  if (missed) begin
+    fail("a share is more than 5% from its weight's share");
+  end
+  if (total < longint'(NC) * run_cycles * 95 / 100) begin
+    fail($sformatf("cores busy %0d of %0d core-cycles", total, longint'(NC) * run_cycles));
+  end
+  wait_idle(400_000);
+  check_charges("fair_staged");
+  finish_test("fair_staged", errors_at_start);
+endtask
+
+// LIGHT JOB BESIDE A KEY GENERATION
+// Partition 2 generates beside partition 0's long jobs and before light partition 3 in ring
+// order. Round lengths of 3,000 to 3,004 cycles end the rounds on every frame phase. Then a
+// generation of partition 2 starts from idle while partitions 3 and 4 hold the cores. Partition
+// 4 comes after the ring pointer and before partition 2 and has jobs queued, so a first round
+// without its priority would wait for the second core to free, 700 cycles after the first.
+task automatic test_light_generation();
+  int errors_at_start = errors;
+  int unsigned delays[3] = '{150, 1201, 2403};
+  for (int unsigned length = 3000; length < 3005; length++) begin
+    int unsigned offsets[6] = '{200, length / 2, length - 40, length - 7, length - 2, length + 1};
+    foreach (offsets[index]) begin
+      light_beside_generation(0, 2, 3, length, offsets[index],
+                              $sformatf("light_generation length %0d", length));
+    end
+  end
+  foreach (delays[index]) begin
+    first_round_after_idle(4, 3, 2, delays[index], "light_generation first round");
+  end
+  finish_test("light_generation", errors_at_start);
+endtask
+
+// LIGHT JOB BEHIND A QUEUE JOB AT A ROUND'S DISPATCH
+// Partition 2's queue job is handed over at each offset from 5 cycles before to 5 cycles after
+// the dispatch of its round, with partition 3's light job waiting behind it.
+task automatic test_light_same_cycle();
+  int errors_at_start = errors;
+  light_same_cycle_sweep(0, 2, 3);
+  finish_test("light_same_cycle", errors_at_start);
+endtask
+
 // KEY-GENERATION SUB-JOBS
 // Rounds of one request report back to the key generator and free their output slots; only the
 // last one completes the request, charged with the cycles of all of them. A request at the head
 // of its queue goes to a free context, a finish record completes it without a core, and a waiting
 // sub-job is reported aborted by a partition reset or rejected by the entropy latch.
-srg_keygen_pkg::kg_sub_end_t sub_end_log[$];
-int kg_handed[NP][IDS];
-
-always @(posedge clk) begin
-  if (rst_n && sub_end_valid) begin
-    sub_end_log.push_back(sub_end);
-    if (trace) begin
-      $display("%0d: sub-job end %0d status %0h used %0d aborted %0b", cycle, sub_end.part,
-               sub_end.status, sub_end.used, sub_end.aborted);
-    end
-  end
-  if (rst_n && kg_req_valid) begin
-    kg_handed[int'(kg_req.part)][int'(kg_req.job_id)]++;
-  end
-end
-
-task automatic open_request(int part, int id, int unsigned length);
-  job_state[part][id] = JOB_WAITING;
-  job_desc[part][id] = make_job(part, id, OP_RSA_KEYGEN, 0, 1'b0, 0);
-  job_length[part][id][0] = length;
-  job_length[part][id][1] = 0;
-  job_fault[part][id][0] = ST_OK;
-  job_fault[part][id][1] = ST_OK;
-  job_used[part][id] = 0;
-  job_cancelled[part][id] = 1'b0;
-  job_reset[part][id] = 1'b0;
-  job_dispatches[part][id] = 0;
-  outstanding[part]++;
-  kg_free[part] <= 1'b0;
-endtask
-
-task automatic send_sub(int part, int id, opcode_e opcode, int unsigned cost, logic last,
-                        logic finish, status_e status, cost_t carried, int words = 0);
-  srg_keygen_pkg::kg_sub_t value;
-  value = '0;
-  value.job = make_job(part, id, opcode, cost, 1'b0, 0);
-  value.job.entropy_words = ENTROPY_CNT_W'(words);
-  value.last = last;
-  value.finish = finish;
-  value.status = status;
-  value.carried = carried;
-  @(negedge clk);
-  sub_valid = 1'b1;
-  sub = value;
-  do begin
-    @(posedge clk);
-  end while (!sub_ready);
-  #1;
-  sub_valid = 1'b0;
-endtask
-
-task automatic wait_sub_end(int part, output srg_keygen_pkg::kg_sub_end_t report,
-                            input int unsigned limit = 100_000);
-  int unsigned waited = 0;
-  while (waited < limit) begin
-    int index = -1;
-    foreach (sub_end_log[position]) begin
-      if (index < 0 && sub_end_log[position].part == part_id_t'(part)) index = position;
-    end
-    if (index >= 0) begin
-      report = sub_end_log[index];
-      sub_end_log.delete(index);
-      return;
-    end
-    @(posedge clk);
-    waited++;
-  end
-  fail($sformatf("no sub-job end for partition %0d", part));
-  report = '0;
-endtask
-
 task automatic test_subjobs();
   int errors_at_start = errors;
   int id;
