@@ -41,7 +41,13 @@ Target                   Checks
 ``test-keystore``        key store and entropy, default and small builds, key store on macros
 ``test-sched``           scheduler and guard with stub cores, default and one-core builds, a light
                          partition beside a backlog that arrives one job at a time
-                         (``test_light_staged``)
+                         (``test_light_staged``), beside a key generation whose rounds follow
+                         each other, at five frame alignments and six offsets, with the first
+                         round of a generation from idle (``test_light_generation``), and behind
+                         a queue job handed over from 5 cycles before to 5 cycles after its
+                         partition's round is dispatched (``test_light_same_cycle``), and alone,
+                         as a known failure, fairness with the weight-8 partition's jobs staged
+                         one at a time (``test_fair_staged``, ``make test-sched-fair-staged``)
 ``test-guard``           guard alone: slots, release order, hand-over entries, alarm causes
 ``test-keygen``          RSA-512, P-256, X25519, two partitions, reset and entropy failure in
                          mid-generation, slots not owned, e = 3 and 65537, p at the bottom of its

@@ -237,6 +237,11 @@ are those of runs that shared the machine with each other.
   place of each RSA-2,048 job, fails: the partition of weight 1 gets 5.89% less than its share
   (commit cab5241), because one such round (60,968 core cycles) is more than 5% of that share. It
   runs in `make test` as a known failure. `perf-fair`'s mix has no Miller-Rabin round.
+- `test-sched-fair-staged`, the scheduler testbench's fairness run at weights 1, 2, 4 and 8 with the
+  weight-8 partition's jobs handed over one at a time, 10 cycles after each of its dispatches,
+  fails: over 2 million cycles that partition gets 0.363 of the core cycles against its share of
+  0.533 (31.9% less), and the others 0.091, 0.182 and 0.363 (about 36% more). It runs in `make
+  test` as a known failure. `perf-fair` and the testbench's `fairness` keep every queue filled.
 - `make perf-fair-private` fails at commit 0868601, because with RSA-2048 or P-256 signatures in
   the mix the shares miss 5%. With RSA-2048 signatures the partition of weight 1 gets 20.44% less
   than its share and the partition of weight 2 22.24% more. With P-256 signatures the partitions
