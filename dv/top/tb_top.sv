@@ -298,6 +298,7 @@ module tb_top;
   `include "tb_top_review_gaps.svh"
   `include "tb_top_verify_fault.svh"
   `include "tb_top_fair_private.svh"
+  `include "tb_top_light_generation.svh"
 `endif
 
   // ENTROPY SOURCE
@@ -602,6 +603,10 @@ module tb_top;
       "zeroize_held_generation":
       fork
         test_zeroize_held_generation();
+      join
+      "light_generation":
+      fork
+        test_light_generation();
       join
       default:
       fork
