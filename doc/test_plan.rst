@@ -352,6 +352,12 @@ Test                                                 Checks
                                                      once the P-256 key is made
 ``kg_light_load_one_key_long``                       the same with one key on at most two cores
 ``kg_light_load_rsa4096_long``                       the same beside RSA-4096
+``light_generation``                                 light-load bound of short jobs in mid-round and
+                                                     just before the next round of an RSA-512
+                                                     generation whose partition has no other job,
+                                                     default and minimum builds. A hand-off in the
+                                                     two cycles before a round's dispatch is printed
+                                                     and not checked
 ``keygen_smoke``                                     RSA-512 and P-256, cycles, sub-jobs, charge
 ===================================================  ===============================================
 
@@ -890,8 +896,9 @@ The target is the whole of CI within 75 minutes on two processors and near 30 mi
 Build        Tests in CI
 ===========  =======================================================================================
 two-core     ``TOP_CI_SMALL``
-default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``, ``part_reset_pair``
-min          ``smoke``, ``crt_all``, ``light_fetch_*``
+default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``, ``part_reset_pair``,
+             ``light_generation``
+min          ``smoke``, ``crt_all``, ``light_fetch_*``, ``light_generation``
 layout       ``crt_all``
 one-core     ``reset_idle``, ``ecc_nonce_p256``, ``part_reset_pair``
 half_bits    ``modexp_window_caps``

@@ -35,6 +35,11 @@ TOP_TESTS_BUILDS := min-smoke min-crt_all layout-crt_all
 TOP_TESTS_LIGHT_FETCH := light_fetch_0_150 light_fetch_1_150 light_fetch_0_450 light_fetch_1_450
 TOP_TESTS_DEFAULT += $(TOP_TESTS_LIGHT_FETCH)
 TOP_TESTS_BUILDS += $(addprefix min-,$(TOP_TESTS_LIGHT_FETCH))
+
+# The same bound for short jobs between the rounds of a generation that holds no core of its own.
+TOP_TESTS_DEFAULT += light_generation
+TOP_TESTS_BUILDS += min-light_generation
+
 TOP_TESTS_SWEEP  := smoke modexp public crt random crt_all part_reset key_isolation \
   composite_import reset_idle part_reset_idle part_reset_read part_reset_write ecc_sign_p256 \
   ecc_verify_p256 ecc_x25519 kg_p256
