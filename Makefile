@@ -216,9 +216,7 @@ check-rom:
 # ELABORATION
 # Synthesis reads the whole design of each build with the RAMs on macros, which stay black boxes.
 elab-%: $(BUILD)/lists/srg_top.elab.f
-	$(ELAB_LINT) --top srg_top $(call elab_macros,$(SRAM_MODELS)) -D SRG_SRAM_MACROS \
-	  -f $< "-GCFG=$(call cfg_literal,$*)" > $(BUILD)/elab_$*.log 2>&1 \
-	  || { grep -v '^Warning' $(BUILD)/elab_$*.log | tail -30; exit 1; }
+	$(call elab_check,srg_top,$<,$(call cfg_literal,$*),$(SRAM_MODELS),$(BUILD)/elab_$*.log)
 
 .PHONY: elab
 elab: $(addprefix elab-,$(BUILDS))

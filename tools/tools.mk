@@ -25,6 +25,11 @@ synth_unit = mkdir -p $(4) && TMPDIR=/tmp SYNTH_MARGIN=$(SYNTH_MARGIN) $(SYNTH) 
 elab_macros = $(foreach file,$(1),--ours $(file)) \
   $(foreach file,$(1),$(if $(findstring RM_IHPSG13_,$(file)),--blackbox $(basename $(notdir $(file)))))
 
+# $(call elab_check,TOP,FILELIST,CFG,MACRO_MODELS,LOG): one build read whole with the RAMs on
+# macros. On a failure the last errors of the log are printed.
+elab_check = $(ELAB_LINT) --top $(1) $(call elab_macros,$(4)) -D SRG_SRAM_MACROS -f $(2) \
+  "-GCFG=$(3)" > $(5) 2>&1 || { grep -v '^Warning' $(5) | tail -30; exit 1; }
+
 # The line the simulator prints under every message raised while a test runs, and never under a
 # build error. The mutant runs take a failure with it for a kill.
 SIM_RUNTIME_MARK ?= ^\s+Time: [0-9]+\s+Scope:
