@@ -26,9 +26,10 @@ Target                   Checks
                          rules, reset in mid-product
 ``test-bnalu``           every ALU operation at m = 1 to 128, exact cycles
 ``test-common``          RAM wrappers, FIFOs and frame, RAMs in flops and on macros
-``test-core``            RSA on two cores at 512 and 1,024 bits, corners, equal cycles over 50 keys
-                         and equal to the cost functions, aborts inside a half's blinding-pair
-                         write-back (``first_pair``, ``second_pair``) with the pair checked whole
+``test-core``            RSA on two cores at 512 and 1,024 bits and CRT signatures at 576 bits,
+                         corners, equal cycles over 50 keys and equal to the cost functions, aborts
+                         inside a half's blinding-pair write-back (``first_pair``, ``second_pair``)
+                         with the pair checked whole
 ``test-core-ecc``        P-256 and X25519 against Python, exact r and s, corners, cycles equal over
                          ten keys and to the cost functions, imports over another key's words, last
                          point check forced to fail, no result register loaded by a transfer
@@ -69,12 +70,14 @@ slot inside that length. ``test-qmgr`` also checks that:
 Checkers in the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every proved property is also concurrent SVA that ``make test`` checks on every simulated cycle,
-in checkers bound into the testbenches (``dv/qmgr/qmgr_props.sv``,
-``dv/keystore/keystore_props.sv``, ``dv/sched/sched_props.sv``). These also carry the induction
-invariants (``srg_qmgr_proof_props``, ``srg_sched_proof_props``) and the key store's shadow of the
-record claims (``srg_keystore_claim_props``). The scheduler's testbench opens key-generation
-requests without a hand-over, so there a sub-job of a handed request is counted
+Every proved property is also written as concurrent SVA in checkers bound into the unit
+testbenches (``dv/qmgr/qmgr_props.sv``, ``dv/keystore/keystore_props.sv``,
+``dv/sched/sched_props.sv``). ``make test`` checks each one on every simulated cycle while the
+testbench keeps the harness rules it rests on. The exceptions are listed below and in the README's
+known issues. The checkers also carry the induction invariants (``srg_qmgr_proof_props``,
+``srg_sched_proof_props``) and the key store's shadow of the record claims
+(``srg_keystore_claim_props``). The scheduler's testbench opens key-generation requests without a
+hand-over, so there a sub-job of a handed request is counted
 (``sub_job_of_handed_request``).
 
 A property that rests on a harness rule is checked only while the testbench keeps that rule, and
@@ -875,13 +878,16 @@ core cycles) is 64% or 111% of the weight-1 partition's share of the window (800
 CI
 --
 
-CI runs ``.ci/run``, which installs the packages the flow needs and calls ``make -j ci`` on every
-processor. ``make ci`` runs ``CI_TARGETS`` (test, formal, mutants, lint, elab and coverage) side by
-side, each in its own make with its log in ``build/ci/<target>.log``, and prints each target's
-result, wall time and processor time. Coverage starts after the test suite, whose Verilator data
-it merges. Every target runs to its end, and ``make ci`` then fails if any failed. ``.ci/run``
-prints the wall time and the user and system time of the whole run, package installation included.
-The target is the whole of CI within 75 minutes on two processors and near 30 minutes on eight.
+CI runs ``.ci/run``, which installs the packages the flow needs and calls ``make -j$(nproc) ci``.
+``make ci`` runs ``CI_TARGETS`` (test, formal, mutants, lint, elab and coverage) side by side,
+each in its own make with its log in ``build/ci/<target>.log``, and prints each target's result,
+wall time and processor time. Coverage starts after the test suite, whose Verilator data it
+merges. Every target runs to its end, and ``make ci`` then fails if any failed. ``.ci/run`` prints
+the wall time and the user and system time of the whole run, package installation included.
+
+CI aims at half an hour. The run of commit 8168f97 on eight otherwise idle processors took
+1,431 s, and the run of commit b893443, on eight processors that also ran the release runs,
+2,622 s (section Times).
 
 ``make test`` holds the unit targets, ``test-top-tlm``, ``test-top-tlm-ecc``,
 ``test-top-tlm-keygen``, ``perf-flood`` and these top-level runs:
@@ -911,13 +917,15 @@ Target outside CI             Runs
                               ``part_reset_crt``, ``random``, ``charges``, ``reset_crt_in_flight``
                               on the default build, ``modexp_window`` on ``half_bits``, and
                               ``part_reset_pair_sweep`` (every second offset from 280 to 360) on
-                              the two-core, one-core and default builds
+                              the two-core, one-core and default builds, beside everything of
+                              ``test-top`` and ``test-top-verilator``
 ``test-top-ecc-full``         ``ecc_*_p384``, ``ecc_*_p521``, ``ecc_x25519_many`` on the two-core
                               build, ``ecc_nonce_p384``, ``ecc_nonce_p521`` on the one-core build
 ``test-top-keygen-full``      ``kg_p384``, ``kg_p521``, ``keygen_smoke``
 ``test-top-keygen-long``      ``kg_long_*`` and ``kg_light_load*_long`` on the default build
 ``test-top-sweep``            ``TOP_TESTS_SWEEP`` on min, layout, two_pe, half_bits and default
-``perf-sign``, ``perf-fair``  over 13 minutes each, longer than the test stage on eight processors
+``perf-sign``, ``perf-fair``  535 s and 368 s of wall time at commit b11b3a0, on a machine shared
+                              with the other release runs (the README's release runs)
 ``perf-fair-private``         ``fair_private_*`` on the default build, 5 to 12 minutes of processor time each
 ``formal-qmgr-completion``    the stage bounds of the queue manager
 ``equiv-keystore-split``      the key store proved equal to its single-module form
@@ -927,22 +935,23 @@ Target outside CI             Runs
 Times
 ~~~~~
 
-The figures are those of ``.ci/run`` on a clean clone with an empty ``HOME``. The run on eight
-processors (commit 8168f97) had the machine to itself. The run pinned to processors 0 and 1
-(commit 8db9228) ran beside other work on processors 2 to 7, and was stopped after 6,100 s in
+The figures are those of ``.ci/run`` on a clean clone with an empty ``HOME``. The run of commit
+8168f97 had eight processors to itself. The run of commit b893443 had eight processors that also
+ran the release runs, so its times measure that load. The run of commit 8db9228, pinned to
+processors 0 and 1, ran beside other work on processors 2 to 7 and was stopped after 6,100 s in
 ``make test``.
 
-=================  ============================  ============================
-Step               Wall s, eight processors      Wall s, two processors
-=================  ============================  ============================
-``make test``      1,427                         stopped
-``make formal``    450                           1,244
-``make mutants``   216                           1,536
-``make lint``      404                           619
-``make elab``      4                             5
-``make coverage``  1                             not run
-whole run          1,431 (processor 10,349)      stopped after 6,100
-=================  ============================  ============================
+=================  ========================  ========================  ========================
+Step               8168f97, eight, wall s    b893443, eight, wall s    8db9228, two, wall s
+=================  ========================  ========================  ========================
+``make test``      1,427                     2,616                     stopped
+``make formal``    450                       939                       1,244
+``make mutants``   216                       331                       1,536
+``make lint``      404                       660                       619
+``make elab``      4                         13                        5
+``make coverage``  1                         2                         not run
+whole run          1,431 (processor 10,349)  2,622 (processor 12,612)  stopped after 6,100
+=================  ========================  ========================  ========================
 
 Every simulation, coverage build and run and mutant row keeps its wall and processor seconds in a
 ``.time`` file beside its log. ``python3 dv/coverage/steps.py build`` prints the slowest steps with
