@@ -211,7 +211,7 @@ def main():
     for bits in sizes:
         inverse_cases(out, bits, draw)
 
-    # the plan's example: p = 11, e = 3 gives x = 1 and dp = 7
+    # small key: p = 11, e = 3 gives x = 1 and dp = 7
     out.add("keyinv3", INVERSE, 32, 3, 10 % 3)
     out.add("dp4", EXACT, 4, 10, 0, 2, 3)
     for prime_bits in (64, 256, half):
