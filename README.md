@@ -38,9 +38,10 @@ SG13G2 process at 96 MHz.
   window violations and bus errors fail only their job and pause only their ring. Failed
   completion writes go to a per-partition overflow FIFO, so every accepted descriptor yields
   exactly one completion record.
-- Partition reset from the management port: fetching stops, running jobs stop at the next
-  Montgomery product boundary, cores are scrubbed, bursts in flight drain with `WSTRB` zero, and
-  output slots are zeroed before they are free again.
+- Partition reset from the management port. Fetching stops, and running jobs stop at the next step
+  boundary of their sequencer, after any blinding-pair write-back they have begun. Cores are
+  scrubbed, bursts in flight drain with `WSTRB` zero, and output slots are zeroed before they are
+  free again.
 - Weighted deficit scheduler with exact charging at dispatch and refunds, the light-load rule
   for newly backlogged partitions, RSA-CRT halves on two cores through hand-over entries,
   blinding-pair locks, and key-generation sub-jobs charged like any job. Management reads each
@@ -295,6 +296,13 @@ are those of runs that shared the machine with each other.
   `verify_fault`, `verify_fault_halt`). No fault in the coordinate data or the cores' arithmetic is
   simulated, the model costs the `FAULT` end of ECDH and signatures only, and no test times an
   alarm clear to the cycle of a new cause.
+- A partition reset stops a running job at the next step boundary of its sequencer, not at the
+  next Montgomery product boundary that the specification asks for, because the sequencer takes
+  an abort only between steps and keeps a key's blinding pair whole (review case L22). An abort
+  can therefore wait for a half-size long multiplication, which the signing halves, imports and
+  key preparation run (4,104 cycles at 4,096 bits, about twice a full-size product), and then for
+  the held r^-1 R write (171 cycles at 4,096 bits). These counts follow from the cost functions
+  (RSA operation costs).
 - A job whose partition is reset while it runs raises no point alarm, even for a genuine point
   fault, and its result is dropped.
 - A partition reset that stops an `RSA_IMPORT` or `ECC_IMPORT` leaves the key words it has already
