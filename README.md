@@ -83,12 +83,14 @@ set of the top-level tests run under Verilator with coverage on, one build for e
 configuration shared by all of its runs, and the tests take their verdict from those runs. The
 simulator runs the other configurations of the units, the rest of the top-level tests (the known
 failures among them, beside the others) and the CI cases of the two core testbenches, whose
-coverage runs repeat a part of those cases (`doc/test_plan.rst`, sections Coverage and CI). CI runs `.ci/run`, which installs the
-packages it needs (make, a C compiler, Perl, OpenSSL's headers, Python and its cryptography
-package, `time` and ccache), calls `make -j$(nproc) ci` and prints the wall and processor time
-of the whole run. Every simulation and Verilator build keeps its wall and processor seconds
-beside its log, and `make ci` lists the slowest steps in `build/ci/steps.txt` (`python3
-dv/coverage/steps.py build` prints the same table for any build folder). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
+coverage runs repeat a part of those cases (Test plan, sections Coverage and CI). CI runs
+`.ci/run`, which installs the packages it needs (make, a C compiler, Perl, OpenSSL's headers,
+Python and its cryptography package, `time` and ccache), calls `make -j$(nproc) ci` and prints
+the wall and processor time of the whole run. Every simulation and Verilator build keeps its wall
+and processor seconds beside its log, and `make ci` lists the slowest steps in
+`build/ci/steps.txt` (`python3 dv/coverage/steps.py build` prints the same table for any build
+folder). The EDA tools, their versions and how the Makefile reaches them are described in the
+notes in `tools/`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-keys-full`, `make
 test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`,
 `make test-top-keygen-long`, `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`,
@@ -98,8 +100,8 @@ test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-
 `make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc`, the
 key store's split proof `make equiv-keystore-split` and the stage proofs of the completion bound
 `make formal-qmgr-completion`. The flooding run (`make
-perf-flood`) is part of `make test`, while the signature rate and fairness runs take over 13
-minutes of processor time each and stay outside CI (`doc/test_plan.rst`, section CI). `make
+perf-flood`) is part of `make test`, while the signature rate and fairness runs take about 9 and
+6 minutes of wall time (Release runs) and stay outside CI (Test plan, section CI). `make
 coverage` alone makes the Verilator builds and runs that `make test` would make, and reuses those
 that are already made.
 
@@ -129,7 +131,7 @@ Every figure below names the make target that measured it.
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 106,486 cells, 14,023 registers, at commit bdd5482 | `make synth-qmgr SYNTH_MARGIN=0.5` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
-| Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (`doc/test_plan.rst`, Completion bound of the queue manager) | `make formal-qmgr-completion` |
+| Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (Test plan, section Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,074 and 20,838,524 cycles, 8 candidates each, at commit b11b3a0 (the design of c92242f) | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096, at commit b11b3a0 (the design of c92242f) | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
