@@ -151,8 +151,9 @@ are measured by `make test-core-ecc`, P-384 and P-521 by `make test-core-ecc-ful
 | P-521 | 3,314,999 | 3,219,027 | 3,219,659 | 1,402,389 + 2,960 z |
 | X25519 | | 212,639 | 212,911 | |
 
-Other costs are in `doc/cost.rst`: an RSA-2048 CRT signature holds cores for 513,577 cycles, a
-512-bit Miller-Rabin round 60,968, and a 2,048-bit inversion on the divstep engine takes 37,410
+The RSA operation costs and the key generation notes give the other costs. An RSA-2048 CRT
+signature holds cores for 513,577 cycles (`make test-core-keys-full`), a 512-bit Miller-Rabin
+round for 60,968 (`make test-core`), and a 2,048-bit inversion on the divstep engine takes 37,410
 cycles (`make test-divstep`).
 
 ## Release runs
@@ -204,15 +205,15 @@ are those of runs that shared the machine with each other.
   layout of commit b11b3a0. It was chosen because a margin of 0.2 ns, before the repair on
   extracted wires existed, left a fast-corner hold miss of 0.10 ns. A smaller margin with that
   repair has not been tried.
-- The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`).
-  In the layout of commit b11b3a0 the registers' clock arrives between 1.628 and 1.798 ns at the
-  slow corner and between 0.777 and 0.920 ns at the fast corner. Both reference pins lie inside
-  that range: at the slow corner they arrive at 1.740 and 1.714 ns (0.112 and 0.086 ns after the
-  earliest register, 0.058 and 0.084 ns before the latest), and at the fast corner at 0.876 and
-  0.820 ns (0.099 and 0.043 ns after the earliest register, 0.044 and 0.100 ns before the latest).
-  A port check is off by up to these differences, which are smaller than every port's slack. The
-  reference pins stand for the bus fabric's registers, so they are compared with the ends of our
-  registers, not of the macros.
+- The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`). In
+  the layout of commit b11b3a0, by the report step of `make pnr`, the registers' clock arrives
+  between 1.628 and 1.798 ns at the slow corner and between 0.777 and 0.920 ns at the fast corner.
+  Both reference pins lie inside that range: at the slow corner they arrive at 1.740 and 1.714 ns
+  (0.112 and 0.086 ns after the earliest register, 0.058 and 0.084 ns before the latest), and at the
+  fast corner at 0.876 and 0.820 ns (0.099 and 0.043 ns after the earliest register, 0.044 and
+  0.100 ns before the latest). A port check is off by up to these differences, which are smaller
+  than every port's slack. The reference pins stand for the bus fabric's registers, so they are
+  compared with the ends of our registers, not of the macros.
 - `make pnr-drc` has not been run on the layout of commit b11b3a0, because it needs a machine of
   its own for hours and this layout, its proofs and the release runs shared one. The deck offers
   no tiled mode (its run modes are deep and flat). Scaled from small layouts, the deck's extra
@@ -327,7 +328,9 @@ are those of runs that shared the machine with each other.
   takes about 9.3 ms at 96 MHz.
 - The import's consistency test runs without exponent blinding (its input is random and never
   released), and the cost of a failing import shows which check failed.
-- Public jobs are charged an upper bound of up to 1.6 times their use, refunded at completion.
+- Public jobs are charged an upper bound at dispatch and refunded the unused part at completion. A
+  public Miller-Rabin round that exits early is refunded nearly all of its charge (`make
+  test-core` prints each public job's cycles beside its charge).
 - The scrub zeroes every core RAM word, 1,025 cycles at the default build, whatever the job size.
 - The performance runs use the simulator, because Verilator's build of the default configuration
   takes longer than the runs. `make test-top-verilator` builds the two-core configuration only.
