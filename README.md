@@ -268,6 +268,9 @@ are those of runs that shared the machine with each other.
 - The scheduler's proofs run at two cores and three partitions with a model of the key generator,
   and rely on a key-generation request having no entropy words. The key store's zeroization proof
   is bounded to depth 40 with the frame phase left free.
+- The queue manager's order proof is bounded to depth 26, which reaches a ring record's write
+  burst but no job run on a core, and the key store's word model with traffic on every port is
+  bounded to depth 24 (Test plan, section Limits of the proofs).
 - The model predicts the keys of a generation only from chosen entropy (`kg_stream_*`,
   `kg_long_*`). Generations from random entropy are checked through their use, because which words
   reach the key-generation FIFO depends on the cores' buffers.
