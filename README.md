@@ -38,9 +38,10 @@ SG13G2 process at 96 MHz.
   window violations and bus errors fail only their job and pause only their ring. Failed
   completion writes go to a per-partition overflow FIFO, so every accepted descriptor yields
   exactly one completion record.
-- Partition reset from the management port: fetching stops, running jobs stop at the next
-  Montgomery product boundary, cores are scrubbed, bursts in flight drain with `WSTRB` zero, and
-  output slots are zeroed before they are free again.
+- Partition reset from the management port. Fetching stops, and running jobs stop at the next step
+  boundary of their sequencer, after any blinding-pair write-back they have begun. Cores are
+  scrubbed, bursts in flight drain with `WSTRB` zero, and output slots are zeroed before they are
+  free again.
 - Weighted deficit scheduler with exact charging at dispatch and refunds, the light-load rule
   for newly backlogged partitions, RSA-CRT halves on two cores through hand-over entries,
   blinding-pair locks, and key-generation sub-jobs charged like any job. Management reads each
@@ -82,12 +83,14 @@ set of the top-level tests run under Verilator with coverage on, one build for e
 configuration shared by all of its runs, and the tests take their verdict from those runs. The
 simulator runs the other configurations of the units, the rest of the top-level tests (the known
 failures among them, beside the others) and the CI cases of the two core testbenches, whose
-coverage runs repeat a part of those cases (`doc/test_plan.rst`, sections Coverage and CI). CI runs `.ci/run`, which installs the
-packages it needs (make, a C compiler, Perl, OpenSSL's headers, Python and its cryptography
-package, `time` and ccache), calls `make -j$(nproc) ci` and prints the wall and processor time
-of the whole run. Every simulation and Verilator build keeps its wall and processor seconds
-beside its log, and `make ci` lists the slowest steps in `build/ci/steps.txt` (`python3
-dv/coverage/steps.py build` prints the same table for any build folder). The EDA tools and how the Makefile reaches them are described in `tools/README.rst`.
+coverage runs repeat a part of those cases (Test plan, sections Coverage and CI). CI runs
+`.ci/run`, which installs the packages it needs (make, a C compiler, Perl, OpenSSL's headers,
+Python and its cryptography package, `time` and ccache), calls `make -j$(nproc) ci` and prints
+the wall and processor time of the whole run. Every simulation and Verilator build keeps its wall
+and processor seconds beside its log, and `make ci` lists the slowest steps in
+`build/ci/steps.txt` (`python3 dv/coverage/steps.py build` prints the same table for any build
+folder). The EDA tools, their versions and how the Makefile reaches them are described in the
+notes in `tools/`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-keys-full`, `make
 test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`,
 `make test-top-keygen-long`, `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`,
@@ -97,8 +100,8 @@ test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-
 `make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc`, the
 key store's split proof `make equiv-keystore-split` and the stage proofs of the completion bound
 `make formal-qmgr-completion`. The flooding run (`make
-perf-flood`) is part of `make test`, while the signature rate and fairness runs take over 13
-minutes of processor time each and stay outside CI (`doc/test_plan.rst`, section CI). `make
+perf-flood`) is part of `make test`, while the signature rate and fairness runs take about 9 and
+6 minutes of wall time (Release runs) and stay outside CI (Test plan, section CI). `make
 coverage` alone makes the Verilator builds and runs that `make test` would make, and reuses those
 that are already made.
 
@@ -115,10 +118,10 @@ Every figure below names the make target that measured it.
 | The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1630, 0.2971, 0.4868 (-20.44%, +22.24%, +11.42%, -8.72% of the weighted share). P-256: 0.1080, 0.2252, 0.2621, 0.4046 (+62.06%, +68.89%, -1.70%, -24.13%). Miller-Rabin rounds met: 0.0697, 0.1376, 0.2670, 0.5257 (+4.55%, +3.18%, +0.13%, -1.43%). At commit 0868601 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
 | Light-load job start after the first core frees | at most 200 cycles | every one of 71 light-load jobs within the bound, the latest 8 cycles after the first core freed, at commit b11b3a0 (the design of c92242f); behind a partition whose backlog is fetched through its ring, 4 to 5 cycles on the minimum build and 6 to 8 cycles on the default build | `make perf-fair`, `make test-top` (`light_fetch_*`) |
 | Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
-| Private RSA operations of one size take equal core-busy cycles, equal to the cost function | over 50 keys | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
-| The same at 2,048 and 4,096 bits | over 50 keys | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit b57b184 and again at commit b11b3a0 (the design of c92242f). Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit b11b3a0 (the design of c92242f) | `make test-core-keys-full`, `make test-core-full` |
-| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | over 50 keys | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit b11b3a0 (the design of c92242f) | `make test-core-ecc-full` |
-| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | over 50 random inputs at 1,024 and 2,048 bits | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form in `doc/keygen.rst` gives), every result equal to Python's `pow`, at commit b11b3a0 (the design of c92242f) | `make test-divstep-long` |
+| Private RSA operations of one size take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
+| The same at 2,048 and 4,096 bits | at least 50 keys and messages | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit b57b184 and again at commit b11b3a0 (the design of c92242f). Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit b11b3a0 (the design of c92242f) | `make test-core-keys-full`, `make test-core-full` |
+| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit b11b3a0 (the design of c92242f) | `make test-core-ecc-full` |
+| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit b11b3a0 (the design of c92242f) | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,556/2,618), 98.6% of branches (1,734/1,758), 52 of 52 cover points, at commit b893443 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run from the fetch engine's partition register to the fetch status (0.016 ns) and inside the multiplier's quotient unit (0.028 ns); 1,208,252 cells, 129,183 registers, 22.6 mm², at commit b11b3a0 (the design of c92242f). At the default effort the same design misses the margin by 0.41 ns, from a core's operand RAM macro to the RSA sequencer's `top_bit_q` | `make synth` |
@@ -128,7 +131,7 @@ Every figure below names the make target that measured it.
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 106,486 cells, 14,023 registers, at commit bdd5482 | `make synth-qmgr SYNTH_MARGIN=0.5` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
-| Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (`doc/test_plan.rst`, Completion bound of the queue manager) | `make formal-qmgr-completion` |
+| Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (Test plan, section Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,074 and 20,838,524 cycles, 8 candidates each, at commit b11b3a0 (the design of c92242f) | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096, at commit b11b3a0 (the design of c92242f) | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
@@ -136,7 +139,7 @@ Every figure below names the make target that measured it.
 | Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit b11b3a0 (the design of c92242f): routed against synthesized, register by register (21 s), and synthesized against RTL with unknown RTL values as don't-care (478 s), 500 s in all | `make pnr-equiv` |
 | Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit b11b3a0 (the design of c92242f) (27 checks each) | `make pnr-gate` |
 | Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit b11b3a0 (the design of c92242f) | `make pnr-reset-check` |
-| Key store split into units proved equal to its single-module form | proved | proved sequentially, registers free, at the default build: the split of commit ff9e4d6 against commit 527d1a5, in 716 s of proof and 13 minutes in all at 3.2 GB, run at commit 4f3edba | `make equiv-keystore-split` |
+| Key store split into units proved equal to its single-module form | proved | proved sequentially, registers free, at the default build, for the split of commit ff9e4d6 against commit 527d1a5, in 716 s of proof and 13 minutes in all at 3.2 GB, run at commit 4f3edba. The claim-cycle change of commit 3a344be (review case L21), made after the split and kept since, is covered by the key store's tests and proofs and not by this check | `make equiv-keystore-split` |
 
 Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
 are measured by `make test-core-ecc`, P-384 and P-521 by `make test-core-ecc-full`.
@@ -148,8 +151,9 @@ are measured by `make test-core-ecc`, P-384 and P-521 by `make test-core-ecc-ful
 | P-521 | 3,314,999 | 3,219,027 | 3,219,659 | 1,402,389 + 2,960 z |
 | X25519 | | 212,639 | 212,911 | |
 
-Other costs are in `doc/cost.rst`: an RSA-2048 CRT signature holds cores for 513,577 cycles, a
-512-bit Miller-Rabin round 60,968, and a 2,048-bit inversion on the divstep engine takes 37,410
+The RSA operation costs and the key generation notes give the other costs. An RSA-2048 CRT
+signature holds cores for 513,577 cycles (`make test-core-keys-full`), a 512-bit Miller-Rabin
+round for 60,968 (`make test-core`), and a 2,048-bit inversion on the divstep engine takes 37,410
 cycles (`make test-divstep`).
 
 ## Release runs
@@ -201,15 +205,15 @@ are those of runs that shared the machine with each other.
   layout of commit b11b3a0. It was chosen because a margin of 0.2 ns, before the repair on
   extracted wires existed, left a fast-corner hold miss of 0.10 ns. A smaller margin with that
   repair has not been tried.
-- The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`).
-  In the layout of commit b11b3a0 the registers' clock arrives between 1.628 and 1.798 ns at the
-  slow corner and between 0.777 and 0.920 ns at the fast corner. Both reference pins lie inside
-  that range: at the slow corner they arrive at 1.740 and 1.714 ns (0.112 and 0.086 ns after the
-  earliest register, 0.058 and 0.084 ns before the latest), and at the fast corner at 0.876 and
-  0.820 ns (0.099 and 0.043 ns after the earliest register, 0.044 and 0.100 ns before the latest).
-  A port check is off by up to these differences, which are smaller than every port's slack. The
-  reference pins stand for the bus fabric's registers, so they are compared with the ends of our
-  registers, not of the macros.
+- The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`). In
+  the layout of commit b11b3a0, by the report step of `make pnr`, the registers' clock arrives
+  between 1.628 and 1.798 ns at the slow corner and between 0.777 and 0.920 ns at the fast corner.
+  Both reference pins lie inside that range: at the slow corner they arrive at 1.740 and 1.714 ns
+  (0.112 and 0.086 ns after the earliest register, 0.058 and 0.084 ns before the latest), and at the
+  fast corner at 0.876 and 0.820 ns (0.099 and 0.043 ns after the earliest register, 0.044 and
+  0.100 ns before the latest). A port check is off by up to these differences, which are smaller
+  than every port's slack. The reference pins stand for the bus fabric's registers, so they are
+  compared with the ends of our registers, not of the macros.
 - `make pnr-drc` has not been run on the layout of commit b11b3a0, because it needs a machine of
   its own for hours and this layout, its proofs and the release runs shared one. The deck offers
   no tiled mode (its run modes are deep and flat). Scaled from small layouts, the deck's extra
@@ -264,6 +268,9 @@ are those of runs that shared the machine with each other.
 - The scheduler's proofs run at two cores and three partitions with a model of the key generator,
   and rely on a key-generation request having no entropy words. The key store's zeroization proof
   is bounded to depth 40 with the frame phase left free.
+- The queue manager's order proof is bounded to depth 26, which reaches a ring record's write
+  burst but no job run on a core, and the key store's word model with traffic on every port is
+  bounded to depth 24 (Test plan, section Limits of the proofs).
 - The model predicts the keys of a generation only from chosen entropy (`kg_stream_*`,
   `kg_long_*`). Generations from random entropy are checked through their use, because which words
   reach the key-generation FIFO depends on the cores' buffers.
@@ -295,6 +302,13 @@ are those of runs that shared the machine with each other.
   `verify_fault`, `verify_fault_halt`). No fault in the coordinate data or the cores' arithmetic is
   simulated, the model costs the `FAULT` end of ECDH and signatures only, and no test times an
   alarm clear to the cycle of a new cause.
+- A partition reset stops a running job at the next step boundary of its sequencer, not at the
+  next Montgomery product boundary that the specification asks for, because the sequencer takes
+  an abort only between steps and keeps a key's blinding pair whole (review case L22). An abort
+  can therefore wait for a half-size long multiplication, which the signing halves, imports and
+  key preparation run (4,104 cycles at 4,096 bits, about twice a full-size product), and then for
+  the held r^-1 R write (171 cycles at 4,096 bits). These counts follow from the cost functions
+  (RSA operation costs).
 - A job whose partition is reset while it runs raises no point alarm, even for a genuine point
   fault, and its result is dropped.
 - A partition reset that stops an `RSA_IMPORT` or `ECC_IMPORT` leaves the key words it has already
@@ -317,7 +331,9 @@ are those of runs that shared the machine with each other.
   takes about 9.3 ms at 96 MHz.
 - The import's consistency test runs without exponent blinding (its input is random and never
   released), and the cost of a failing import shows which check failed.
-- Public jobs are charged an upper bound of up to 1.6 times their use, refunded at completion.
+- Public jobs are charged an upper bound at dispatch and refunded the unused part at completion. A
+  public Miller-Rabin round that exits early is refunded nearly all of its charge (`make
+  test-core` prints each public job's cycles beside its charge).
 - The scrub zeroes every core RAM word, 1,025 cycles at the default build, whatever the job size.
 - The performance runs use the simulator, because Verilator's build of the default configuration
   takes longer than the runs. `make test-top-verilator` builds the two-core configuration only.
