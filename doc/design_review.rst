@@ -24,8 +24,9 @@ it runs outside CI, in which case the long target is named.
      - Newton's iteration x = x(2 - p0 x) converges to +p0^-1, so for p0 = 3 it gives 0xAAAAAAAB
        instead of 0x55555555 and every product with a nonzero quotient is wrong.
      - serious
-     - The multiplier negates the iterate to form q = -p^-1 mod 2^32.
-     - ``test-mmul`` (random odd moduli, p = 3)
+     - The quotient unit iterates y = y(2 + p0 y) from y = -p0, which converges to -p0^-1 mod
+       2^32 directly.
+     - ``test-mmul`` (random odd moduli, p = 3, and the assertion ``a_newton_inverse``)
    * - 2
      - CRT first halves parked in output slots deadlock a one-core build with two partitions, and
        a four-core build with eight.
@@ -33,7 +34,8 @@ it runs outside CI, in which case the long target is named.
      - First halves park in a dedicated hand-over buffer of ``num_cores`` entries, a first half is
        dispatched only when an entry is free, and second halves are served right after newly
        backlogged partitions.
-     - ``test-sched`` (one-core build, two partitions of CRT and plain jobs to completion);
+     - ``test-sched`` (``test_one_core``: one-core build, two partitions of CRT and plain jobs to
+       completion);
        ``test-top`` (``crt_all``: eight partitions of CRT signatures on the default build and two on
        the one-core build, run to completion)
    * - 3
@@ -48,7 +50,11 @@ it runs outside CI, in which case the long target is named.
      - serious
      - A five-cycle frame with one phase per core and one shared phase; pair write-back uses the
        core's own phase.
-     - ``test-keystore`` (frame phases, shared-phase zeroization); ``test-core`` (own phase only)
+     - ``test-keystore`` (frame phases, shared-phase zeroization); ``test-core`` (own phase only);
+       ``test-sched`` (``test_lock``: a second signature on the key once the first has released
+       the lock); ``test-top`` (``kr_zeroize_beside``: signatures beside waiting zeroizations and
+       imports). No test signs on one key several times in a row while another partition imports
+       and zeroizes.
    * - 5
      - A job dispatched one cycle later waits up to three more cycles for its first key word, so
        identical jobs differ in core-busy time.
@@ -66,7 +72,7 @@ it runs outside CI, in which case the long target is named.
      - A weight-1 partition that went idle in debt waits about 800k cycles for its next job.
      - serious
      - Replenishment credits idle partitions too, capped at one quantum.
-     - ``test-sched`` (light-load bound after a large job)
+     - ``test-sched`` (``test_light_load``: the light-load bound after a large job)
    * - 8
      - Verify-after-sign time follows e, so private operations of one size differ by up to 8,205
        cycles between keys.
@@ -90,14 +96,17 @@ it runs outside CI, in which case the long target is named.
      - serious
      - A slot stays allocated until its bursts have their write responses, and beats after a reset
        go out with ``WSTRB`` zero.
-     - ``test-qmgr`` (partition reset with ``WREADY`` low in mid-burst); ``test-guard`` (slot held
-       until its release); ``test-top`` (``part_reset``, ``part_reset_crt``)
+     - ``test-qmgr`` (partition reset with ``WREADY`` low in mid-burst); ``test-guard``
+       (``test_release_order``: slot held until its release); ``test-top`` (``part_reset``,
+       ``part_reset_crt``)
    * - 12
      - An entropy failure after dispatch leaves a job without its nonce.
      - serious
      - A job's entropy words move into the core at dispatch, and only unassigned words are flushed.
-     - ``test-sched`` (entropy failure between the halves); ``test-keystore`` (only unassigned words
-       flushed)
+     - ``test-sched`` (``test_entropy_between``: a second half is not dispatched after a failure
+       between the halves); ``test-keystore`` (``test_fail_in_stream`` of the entropy bench: a
+       failure while words stream flushes only unassigned words). No top-level test raises the
+       failure after a dispatch, because ``ecc_entropy`` raises it before the jobs are queued.
    * - 13
      - The public window table overflows the operand banks at the 2,048-bit build.
      - serious
@@ -108,14 +117,17 @@ it runs outside CI, in which case the long target is named.
    * - 14
      - A reset during key generation leaves the key generator waiting forever.
      - serious
-     - The reset aborts and scrubs the key generator.
-     - ``test-keygen`` (``part_reset``: reset in mid-generation, the other partition's generation
-       completes); ``test-sched`` (``subjobs``)
+     - A partition reset ends only that partition's context. Its sub-jobs are dropped or aborted,
+       its destination slots are zeroized and read back, and the other contexts carry on.
+     - ``test-keygen`` (``test_part_reset``: reset in mid-generation, the other partition's
+       generation completes); ``test-sched`` (``test_subjobs``); ``test-top``
+       (``kg_part_reset``)
    * - 15
      - A reset between dispatch and pair write-back leaves the blinding lock held.
      - serious
      - An abort releases the lock.
-     - ``test-sched`` (partition reset while both halves run, then the same key again)
+     - ``test-sched`` (``test_reset_crt``: partition reset while both halves run, then the same
+       key again)
    * - 16
      - ECDSA verify with u1 G + u2 Q at infinity raises the alarm.
      - serious
@@ -127,7 +139,8 @@ it runs outside CI, in which case the long target is named.
    * - 17
      - t arrives too late to issue t p_2 on the three-stage path.
      - minor
-     - One bubble a pass or a third single-cycle multiplier in the quotient unit.
+     - A third single-cycle multiplier in the quotient unit, which forms the products of the
+       quotient digit with p0, p1 and p2 side by side.
      - ``test-mmul`` (cycle counts)
    * - 18
      - Idle PEs of a short last pass still apply a reduction step.
@@ -142,32 +155,36 @@ it runs outside CI, in which case the long target is named.
    * - 20
      - A 512-bit Miller-Rabin round exceeds the fairness error budget.
      - minor
-     - The fairness mix uses 256-bit rounds.
-     - ``test-sched`` (``fairness``: shares for weights 1:2:4:8 with stub job costs and no
-       Miller-Rabin round); ``test`` (``fair_rounds``, a known failure: the mix of ``perf-fair``
-       on the two-core build with a private 512-bit round in place of each 2,048-bit job, shares
-       within 5% over 3 million cycles). ``make test-top-small-fair_rounds`` at commit cab5241
-       gives partition 0 a share 5.89% below its weight's. Outside CI, ``perf-fair`` runs the mix
-       of the default build, which holds no Miller-Rabin round. An RSA size must be at least 512
-       bits, so a 256-bit round cannot be submitted, and the fix changes only the mix.
+     - Open. No fix is in the design. The fairness mix holds no Miller-Rabin round, and a mix
+       with 512-bit rounds misses the 5% rule, which is listed as a known failure. The 256-bit
+       rounds that an RSA-512 generation issues as sub-jobs are in no fairness run.
+     - ``test-sched`` (``test_fairness``: shares for weights 1:2:4:8 with stub job costs and no
+       Miller-Rabin round); ``make test`` runs ``test-top-small-fair_rounds`` (``fair_rounds``)
+       as a known failure: the mix of ``perf-fair`` on the two-core build with a private 512-bit
+       round in place of each 2,048-bit job, shares within 5% over 3 million cycles. At commit
+       cab5241 it gives partition 0 a share 5.89% below its weight's. Outside CI, ``perf-fair``
+       runs the mix of the default build, which holds no Miller-Rabin round.
    * - 21
      - The listed RSA-4096 record took 69 slots, so only seven keys fit.
      - minor
      - R^2 mod N is computed in the verify step, which brings the record to 61 slots.
-     - ``test-core`` (record layout at 512 and 1,024 bits)
+     - ``test-core`` (record layout at 512 and 1,024 bits). The 61-slot RSA-4096 record is used
+       only outside CI, by ``test-core-keys-full`` (4,096-bit imports and signatures) and
+       ``test-top-keygen-long`` (``kg_light_load_rsa4096_long``).
    * - 22
      - Measured from the doorbell, the light-load bound cannot hold for 4,096-bit jobs.
      - minor
      - Both times are taken from the cycle the job is ready on chip, and a newly backlogged
-       partition's fetch starts within a fixed number of cycles of its doorbell.
-     - ``test-qmgr`` (fetch latency after a doorbell); ``test-sched`` (light-load bound)
+       partition's fetch starts in the first cycle of its doorbell's write response when no
+       other fetch waits (interface specification, Scheduling).
+     - ``test-qmgr`` (fetch latency after a doorbell); ``test-sched`` (``test_light_load``)
    * - R2-1
      - One tenant's RSA-4096 key generation holds the single key-generation engine for about a
        second, so another tenant's P-256 key generation waits although cores are free.
      - serious
      - Each partition gets its own key-generation context, switched between sub-jobs in the
        scheduler's order, and ECC key generation runs as an ordinary core job.
-     - ``test-keygen`` (two partitions generating at once); ``test-top`` (``kg_light_load``,
+     - ``test-keygen`` (``test_two_partitions``); ``test-top`` (``kg_light_load``,
        RSA-512 beside P-256); outside CI, ``test-top-keygen-long`` (``kg_light_load_long``,
        RSA-2048, and ``kg_light_load_rsa4096_long``, RSA-4096)
    * - R2-2
@@ -176,14 +193,16 @@ it runs outside CI, in which case the long target is named.
      - serious
      - An owner change clears the record's valid bit at once, zeroizes and reads back the slots,
        and installs the new owner only afterwards.
-     - ``test-keystore``, ``test-regs`` (owner change zeroizes before the new owner takes effect)
+     - ``test-keystore`` (``test_owner_change``) and ``test-regs`` (``test_key_owner``): an owner
+       change zeroizes before the new owner takes effect
    * - R2-3
      - An entropy failure between the two CRT halves leaves the hand-over entry allocated, or frees
        it while the first half still runs.
      - serious
      - One record per CRT job covers both halves; an early end cancels the pending half, and the
        completion and the entry release wait until neither half is pending or running.
-     - ``test-sched`` (entropy failure between the halves, entry freed once)
+     - ``test-sched`` (``test_entropy_between``: entropy failure between the halves, entry freed
+       once)
    * - R2-4
      - After a resume, a partition whose completion writes keep failing can overflow its
        completion overflow FIFO.
@@ -198,7 +217,8 @@ it runs outside CI, in which case the long target is named.
      - Jobs using each record are counted from validation to completion; zeroization, import and
        owner change block new jobs and start when the count is zero.
      - ``test-keystore`` (``test_record_life``, ``test_owner_change``, ``test_no_window``);
-       ``formal-keystore`` (``claim``: ``engine_after_users``)
+       ``formal-keystore`` (``claim``: ``engine_after_users``); ``test-top``
+       (``zeroize_queued_sign``, ``zeroize_waiting_import``)
    * - R2-6
      - A tenant imports a key with a composite p, then signs; verify-after-sign fails and raises
        the global alarm, which can stop every partition's dispatch.
@@ -230,7 +250,7 @@ it runs outside CI, in which case the long target is named.
        ``test_partition_clear``, ``test_zero_claim``, ``test_no_window``, ``test_stale_flag``);
        ``formal-keystore`` (``claim``, k-induction); ``test-qmgr`` (claims given back on every
        path); ``test-top`` (``kg_rewrite_generation``, ``kg_rewrite_import``,
-       ``kg_rewrite_zeroize``)
+       ``kg_rewrite_zeroize``, ``zeroize_held_record``, ``zeroize_held_generation``)
    * - K3
      - Divsteps need an odd modulus, so dp, dq and d cannot be inverted modulo p - 1, and with
        e = 3 half of all primes have no inverse of e modulo p - 1.
@@ -269,13 +289,14 @@ it runs outside CI, in which case the long target is named.
      - serious
      - The point alarm is raised only for an ECC job that ends with ``FAULT`` and was not stopped
        by a reset.
-     - ``test-guard``; ``test-top`` (``reset_crt_in_flight``, ``ecc_part_reset``)
+     - ``test-guard`` (``test_point_alarm``); ``test-top`` (``reset_crt_in_flight``,
+       ``ecc_part_reset``)
    * - L3
      - A released output slot kept its words, and the next job of another partition in that slot
        could leave some of them unwritten.
      - minor
      - A slot is zeroed when it is released and after reset, before it is free again.
-     - ``test-guard`` (slot cleared on release)
+     - ``test-guard`` (``test_slot_cleared``)
    * - L4
      - The queue manager relies on a partition reset being held until the partition is idle. A
        one-cycle reset in the cycle validation takes a job advances ``SQ_HEAD`` and pauses the
@@ -423,7 +444,7 @@ it runs outside CI, in which case the long target is named.
      - Outside CI, ``make pnr`` at commit 611f816 shows the miss. ``test-keystore``,
        ``formal-keystore``
        (``overlap_kept``, ``owner_taken_free``, ``job_taken_free``) and the key-record,
-       owner-change and zeroization tests of ``test-top`` cover the change. ``make
+       owner-change and zeroization tests of ``test-top`` cover the change. Outside CI, ``make
        synth-keystore SYNTH_MARGIN=0.5`` at commit d719c4e meets the margin with 0.07 ns to
        spare. ``make pnr`` at commit b5ff026 misses slow-corner setup by 0.01 ns at the
        grant bit of the lookup answer, which the claim cycle sets (case L21), and by 0.02 ns in
@@ -438,7 +459,7 @@ it runs outside CI, in which case the long target is named.
        ends every cycle, so the multiplexer, the decoder and the range adders each end in a
        register ahead of the comparators. Validation takes no more cycles. A window write reaches
        the check up to two cycles later, and every burst is checked again against the windows in
-       force (``doc/interface.rst``, "Requests that meet").
+       force (interface specification, "Requests that meet").
      - Outside CI, ``make synth`` at commit 599c8dc meets 96 MHz with the 0.5 ns of margin and
        0.03 ns beyond it, and no path of the validator is among its 16 latest paths. ``make
        synth-qmgr SYNTH_MARGIN=0.5`` at the same RTL meets the margin with 0.08 ns beyond it, with
@@ -482,11 +503,12 @@ it runs outside CI, in which case the long target is named.
        and are read in the access phase from the registered decode, where the written value is
        merged too. PREADY and the read values are unchanged.
      - ``test-regs`` (assertions that the settings and high halves hold from setup to access);
-       ``test-top-small-reset_access``, ``charges``, ``halt_on_alarm``; synthesis of the layout
-       build (``make build/pnr/synth/srg_top.v SYNTH_ENDPOINTS=u_regs.read_q*``) at commit
-       113ffcb leaves ``read_q`` 2.96 ns by ideal clocks (``read_q[0]`` 3.13 ns), against
-       1.23 ns (1.42 ns) for the RTL of commit 527d1a5. Outside CI, ``make pnr`` at commit
-       c6fcc05 meets slow-corner setup with +0.489 ns.
+       ``test-top`` (``reset_access`` and ``charges``, run under Verilator, and
+       ``halt_on_alarm``). Outside CI, synthesis of the layout build
+       (``make build/pnr/synth/srg_top.v SYNTH_ENDPOINTS=u_regs.read_q*``) at commit 113ffcb
+       leaves ``read_q`` 2.96 ns by ideal clocks (``read_q[0]`` 3.13 ns), against 1.23 ns
+       (1.42 ns) for the RTL of commit 527d1a5, and ``make pnr`` at commit c6fcc05 meets
+       slow-corner setup with +0.489 ns.
    * - L21
      - The key store's claim cycle set the grant and busy bits of the lookup answer from 512-way
        multiplexers of the record table at the requested slot, the claim length's adder and the
@@ -504,19 +526,19 @@ it runs outside CI, in which case the long target is named.
        Outside CI, ``make pnr`` at commit c6fcc05 meets slow-corner setup with +0.489 ns.
    * - L22
      - Each CRT half writes its squared blinding pair back with two key-store transfers, r^e R
-       first and r^-1 R second, and the sequencer took an abort at every instruction boundary.
+       first and r^-1 R second, and the sequencer took an abort at every step boundary.
        Partition 1 signs with a 512-bit key at slot 64 and is reset 302 to 330 cycles after the
        first half's dispatch. The abort lands between the two writes, the record keeps r^2e R
        beside the old r^-1 R, and every later signature with the key ends with ``VERIFY_FAIL``
        and raises the alarm.
      - serious
-     - The r^-1 write carries a held bit, and the sequencer takes no abort at the boundary before
-       a held instruction, so a started pair update is finished first. The abort waits at most
-       one more half-size key write (171 cycles at 4,096 bits).
+     - The r^-1 write carries a held bit, and the sequencer takes no abort at the step boundary
+       before a held step, so a started pair update is finished first and the abort waits for
+       one more half-size key write ("Exponentiation core", Job timing and scrub).
      - ``test-core`` (aborts ``first_pair`` and ``second_pair`` inside the r^e write, the pair
        checked whole, then a signature on the same record); ``test-top`` (``part_reset_pair`` on
-       the two-core, one-core and default builds). Outside CI, ``make test-top-reset-pair-long`` resets at every second
-       cycle from 280 to 360 after each half's dispatch.
+       the two-core, one-core and default builds). Outside CI, ``make test-top-reset-pair-long``
+       resets at every second cycle from 280 to 360 after each half's dispatch.
    * - L23
      - A partition was newly backlogged whenever a job reached its empty queue. The queue
        manager stages a busy partition's jobs one at a time, so its queue runs empty after each
