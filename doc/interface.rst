@@ -517,9 +517,6 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
   them that still wait for room. The queue manager tests one waiting writer of each partition per
   cycle, in turn, so a writer joins at most nine cycles after the count has reached zero. The
   order between writers that join in the same cycles is free.
-- The descriptor read of a partition whose ring has just become non-empty is issued two cycles after
-  the ``SQ_TAIL`` write when no other partition is waiting, and each partition ahead of it in round
-  robin adds at most two cycles plus any ``ARREADY`` stall.
 - A partition's jobs in flight are those fetched and not yet completed, plus the records waiting in
   its completion overflow FIFO (`Errors`_).
 
@@ -997,6 +994,19 @@ queue manager stages a partition's jobs one at a time, so a busy partition's que
 each dispatch, but its next job arrives while earlier ones hold cores and gains no priority. A
 partition that was idle therefore takes the first core to free ahead of partitions that stay
 backlogged, if its deficit is not negative.
+
+The light-load bound is taken from the cycle a job is ready on chip, in which the queue manager
+hands it to the scheduler with its operands staged. From that cycle, a job of a newly backlogged
+partition whose deficit is not negative is dispatched within the remaining run time of the first
+core to free, up to that core's end report (job and scrub done), plus 200 cycles. A core that frees
+while the job is still being fetched or staged does not count. The busy partitions may take that
+core, and the bound then runs from the next core to free.
+
+The fetch engine starts the fetch of a partition whose ring has just become non-empty in the first
+cycle of the response to its ``SQ_TAIL`` write, when no other fetch waits. Each partition whose
+fetch waits ahead of it in round robin delays the start by at most two cycles plus any ``ARREADY``
+stall. The descriptor read is on the AR channel two cycles after the start when no other read
+waits.
 
 An RSA-CRT job runs as two halves on two different cores (on the same core in a one-core build). A
 first half is dispatched only when a CRT hand-over entry is free, and its second half is served with
