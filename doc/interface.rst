@@ -347,13 +347,13 @@ Any other opcode completes with ``BAD_OPCODE``.
 Miller-Rabin limit
 ^^^^^^^^^^^^^^^^^^
 
-Let w - 1 = 2^s d with d odd. A round compares its value with 1 and with w - 1 only during the
-last 64 squarings of a^(w-1), and takes the bits of w - 1 above them by a fixed window. Public and
-private rounds run this one schedule and are charged one cost per size (``doc/cost.rst``). A
-candidate with s above 64 is therefore never seen to pass, and its round gets result code 0 even
-when w is prime, with or without ``PUBLIC``. Among random odd candidates this happens with
-probability 2^-64. A host that must test a candidate of the form 2^s d + 1 with s above 64 has to
-use another method.
+Let w - 1 = 2^s d with d odd. A round compares its value with 1 and with w - 1 only during the last
+64 squarings of a^(w-1), and takes the bits of w - 1 above them by a fixed window. Public and
+private rounds run this one schedule and are charged one cost per size ("RSA operation costs",
+section RSA_MR_ROUND). A candidate with s above 64 is therefore never seen to pass, and its round
+gets result code 0 even when w is prime, with or without ``PUBLIC``. Among random odd candidates
+this happens with probability 2^-64. A host that must test a candidate of the form 2^s d + 1 with s
+above 64 has to use another method.
 
 Status codes
 ~~~~~~~~~~~~
@@ -919,10 +919,10 @@ The partition's reset completes only after that.
 Charge
 ~~~~~~
 
-Each sub-job is charged at dispatch with the cost function of its opcode (``doc/cost.rst``) and
-refunded like any job. The completion's ``charged`` field is the sum of the cycles the request's
-sub-jobs held cores. The clear, draws, trial division, inversions, the product and the record
-accesses use no core and are not charged.
+Each sub-job is charged at dispatch with the cost function of its opcode ("RSA operation costs",
+sections Key-generation sub-jobs and ECC operations) and refunded like any job. The completion's
+``charged`` field is the sum of the cycles the request's sub-jobs held cores. The clear, draws,
+trial division, inversions, the product and the record accesses use no core and are not charged.
 
 Steps on the shared engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1053,7 +1053,8 @@ and 128. The constant q of a new modulus takes 12 cycles and the clear of the mu
 registers 3.
 
 The per-operation costs are built from T(m), the ALU and transfer cycles and the scrub, and are
-listed in the cost table of the core (``doc/cost.rst``), which is part of this specification.
+listed in "RSA operation costs" (sections Cost and ECC operations), which is part of this
+specification.
 
 Errors
 ------
