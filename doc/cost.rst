@@ -543,8 +543,8 @@ The four transfers of eight words are d, its padding, u and its padding.
 and is charged the bound z = L. The job's cost adds 2 and the scrub (8 M + 1) to each program, as
 for RSA. ``op_cost`` computes these formulas from ``size_bits``.
 
-Early ends
-~~~~~~~~~~
+ECC early ends
+~~~~~~~~~~~~~~
 
 A job that ends on a public check ends at once and is refunded the rest of its charge. A ``FAULT``
 of an ECDH or of a public-key computation also ends at once, while the alarm is raised. The cycles
@@ -621,8 +621,8 @@ The all-zero result ends with ``POINT_INVALID`` before the result transfer. The 
 ``ECDSA_SIGN`` has no early end. The job's cost adds 2 and the scrub (8 M + 1) to every line, as
 for a full program, so the scrub is the only term that depends on M.
 
-Figures
-~~~~~~~
+ECC figures
+~~~~~~~~~~~
 
 Core-busy cycles at the default build (eight PEs, M = 128), scrub included. The private figures
 were measured by ``make test-core-ecc`` (P-256, X25519) and ``make test-core-ecc-full`` (P-384,
