@@ -35,8 +35,8 @@ result bank that the product does not read.
      - start of a job, in the dispatch cycle
    * - ``abort_i``
      - in
-     - the job ends at the next step boundary with ``FAULT``, except that a started blinding-pair
-       write-back is finished first
+     - the job ends with ``FAULT`` at a step boundary ("Exponentiation core", Job timing and
+       scrub)
    * - ``busy_o``, ``done_o``, ``status_o``, ``result_o``
      - out
      - ``done_o`` is one cycle, with the status and result code
@@ -382,8 +382,8 @@ A job that ends early is refunded to the cycles it used. L then is:
      - 1 plus the steps run, up to the refused transfer
    * - ``abort_i`` seen
      - ``FAULT``
-     - 2 plus the steps started before it was seen, and x(KEY_OUT, e_h) more when it was seen
-       during the r^e write-back of a CRT half
+     - 2 plus the steps started up to and including the cycle it was seen, and x(KEY_OUT, e_h)
+       more when the last of them is the r^e write-back of a CRT half
 
 The import checks in V run in this order, each followed by its jump (1 cycle): the top-bit checks
 of p, q and N (4 each), then the load of e (x(STAGE_IN, 2)) and its check (4). The discard step

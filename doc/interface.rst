@@ -1155,9 +1155,8 @@ Requests that meet
      - the reset ends the users and completes without waiting for the zeroization; the record
        stays marked, and the engine zeroizes it afterwards with no completion
    * - partition reset while its CRT halves run on two cores
-     - both halves stop at their next product boundary (a half inside its blinding-pair
-       write-back first finishes the pair), both cores scrub, the hand-over entry is freed, and no
-       completion is written
+     - both halves stop as a partition reset stops a running job (`Partition reset`_), both cores
+       scrub, the hand-over entry is freed, and no completion is written
    * - APB access and page access in the same cycle
      - independent; their order is free
    * - two partitions' doorbells in the same cycle
@@ -1189,10 +1188,10 @@ Partition reset
 Management writes 1 to the partition's bit of ``PART_RESET``. From that cycle:
 
 - the partition fetches nothing more, its staged jobs and pending CRT halves are dropped;
-- its running jobs stop at their next Montgomery product boundary, their cores scrub and become
-  free, its CRT hand-over entries and blinding locks are released. A CRT half that has started to
-  write its blinding pair back to the key record first writes the second value of the pair, so a
-  valid record never holds half an update (``doc/cost.rst``, Early ends);
+- its running jobs stop at their next step boundary, their cores scrub and become free, and its
+  CRT hand-over entries and blinding locks are released. The boundary, its worst case and the
+  blinding-pair write-back that is finished first are given in "Exponentiation core", section Job
+  timing and scrub;
 - AXI transactions already issued complete on the bus; read data is discarded and the remaining
   beats of write bursts go out with ``WSTRB`` zero; an output slot stays allocated until every
   burst that reads it has its write response;
