@@ -273,7 +273,7 @@ constant table of ``srg_expseq_rom``. ``make rom`` rewrites the table, and ``mak
 of ``make lint``) fails when the committed table differs from what the source gives. Every entry
 point and every jump or call target is a named address in the table (``PC_ROUND_TAIL``,
 ``PC_SIGN_SQUARE``), so the table never holds a bare target. The programs and their costs are
-described in ``doc/cost.rst``.
+described in "RSA operation costs".
 
 Key-generation sub-jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -313,7 +313,7 @@ it stays below 2^1023 + 2, because a job holds at most 16 entropy words.
 
 Key preparation runs the steps of the import after the blob checks: N = p q, the consistency test,
 R^2 and the pairs, N to the output slot, then the header. The exact costs are L_round and L_prep in
-``doc/cost.rst``.
+"RSA operation costs", section Key-generation sub-jobs.
 
 ECC sequencer
 -------------
@@ -402,7 +402,7 @@ Python's cryptography, and ``make check-ecc-rom`` checks that both generated tab
 Values of P-521 that end inside a word (the 521-bit hash and the 585-bit nonce) are masked with
 two one-word long multiplies, because the ALU has no logic operations.
 
-The cost formulas and figures are in ``doc/cost.rst``.
+The cost formulas and figures are in "RSA operation costs", section ECC operations.
 
 Verification
 ------------

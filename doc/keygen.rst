@@ -7,7 +7,7 @@ the trial-division engine (``srg_keygen_sieve``) and the divstep engine (``srg_k
 reaches the key store on the shared phase of the frame, and draws words from the key-generation
 entropy FIFO. Every core cycle of a generation is a sub-job that the scheduler dispatches and
 charges as a job of the requesting partition. The rules seen at the ports are in the
-specification (``doc/interface.rst``, "Key generation").
+interface specification (section Key generation).
 
 Contexts
 --------
