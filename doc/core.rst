@@ -248,18 +248,18 @@ runs to its end, and so does a step that starts in the cycle the abort arrives. 
 ends with ``FAULT``, and the core scrubs as usual and reports the job with ``aborted`` set and the
 cycles it used.
 
-An abort therefore waits at most for the longest step of the job, which is the longer of a
-full-size product and the half-size plain multiplication (``ALU_LMUL`` on h = n / 64 words, run by
-a CRT half, an import and key preparation). By the step durations of "RSA operation costs"
-(section Cost), that is p(m) or a(LMUL, h) = h^2 + 8. At 4,096 bits ``ALU_LMUL`` is the longer on
-the eight-PE builds, 4,104 cycles, and the product on the ``two_pe`` build, 8,271 cycles.
+An abort therefore waits for at most one step. The longest RSA step is the longer of a full-size
+product and the half-size plain multiplication (``ALU_LMUL`` on h = n / 64 words, run by a CRT half,
+an import and key preparation), which by the step durations of "RSA operation costs" (section Cost)
+are p(m) and a(LMUL, h) = h^2 + 8. At 4,096 bits ``ALU_LMUL`` is the longer on the eight-PE builds,
+4,104 cycles, and the product on the ``two_pe`` build, 8,271 cycles. The ECC sequencer takes an
+abort by the same rule. Its longest step is ``ALU_LMUL`` at the curve size, 297 cycles for P-521.
 
 A started write-back of a CRT half's blinding pair is the one exception. Its r^-1 transfer carries
 the ``held`` bit, and the sequencer takes no abort at the boundary before a held step. An abort that
-arrives during the r^e write is taken after the r^-1 write, at most two ``XFER_KEY_OUT`` steps of
-a half-size field later (171 cycles each at 4,096 bits), so a valid record never holds half of a
-pair update. The ECC sequencer takes an abort by the same rule and has no held step. Its longest
-step is ``ALU_LMUL`` at the curve size, 297 cycles for P-521.
+arrives as the r^e write starts or while it runs is taken after the r^-1 write, at most two
+``XFER_KEY_OUT`` steps of a half-size field later (171 cycles each at 4,096 bits), so a valid
+record never holds half of a pair update. The ECC programs have no held step.
 
 An abort that arrives during the scrub marks the job aborted without shortening the scrub. The core
 clears its abort flag in the report cycle, because the sequencer of the next job samples the flag
