@@ -53,8 +53,8 @@ it runs outside CI, in which case the long target is named.
      - ``test-keystore`` (frame phases, shared-phase zeroization); ``test-core`` (own phase only);
        ``test-sched`` (``test_lock``: a second signature on the key once the first has released
        the lock); ``test-top`` (``kr_zeroize_beside``: signatures beside waiting zeroizations and
-       imports). No test signs on one key several times in a row while another partition imports
-       and zeroizes.
+       imports). No top-level test signs on one key several times in a row while another partition
+       imports and zeroizes.
    * - 5
      - A job dispatched one cycle later waits up to three more cycles for its first key word, so
        identical jobs differ in core-busy time.
