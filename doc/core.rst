@@ -242,14 +242,28 @@ place a job's values anywhere in a bank.
 The sequencer must report done only after its last request has finished. An assertion checks
 this, because a request still running would delay the scrub.
 
-An ``abort_i`` pulse is held until the job ends. The sequencer stops at its next instruction
-boundary, which is at most one product away, and the core then scrubs as usual and reports the job
-with ``aborted`` set and the cycles it used. A started write-back of a CRT half's blinding pair is
-the exception. Its r^-1 transfer carries the ``held`` bit, so an abort that arrives during the r^e
-write is taken after the r^-1 write, at most two ``XFER_KEY_OUT`` steps of a half-size field
-later (171 cycles each at 4,096 bits), and a valid record never holds half of a pair update. An abort that arrives during
-the scrub marks the job aborted without shortening the scrub. The core clears its abort flag in the
-report cycle, because the sequencer of the next job samples the flag in the dispatch cycle.
+An ``abort_i`` pulse is held until the job ends. The sequencer registers it and takes it only at
+a step boundary, the cycle in which it would start its next step. A step that has started always
+runs to its end, and so does a step that starts in the cycle the abort arrives. The sequencer then
+ends with ``FAULT``, and the core scrubs as usual and reports the job with ``aborted`` set and the
+cycles it used.
+
+An abort therefore waits for at most one step. The longest RSA step is the longer of a full-size
+product and the half-size plain multiplication (``ALU_LMUL`` on h = n / 64 words, run by a CRT half,
+an import and key preparation), which by the step durations of "RSA operation costs" (section Cost)
+are p(m) and a(LMUL, h) = h^2 + 8. At 4,096 bits ``ALU_LMUL`` is the longer on the eight-PE builds,
+4,104 cycles, and the product on the ``two_pe`` build, 8,271 cycles. The ECC sequencer takes an
+abort by the same rule. Its longest step is ``ALU_LMUL`` at the curve size, 297 cycles for P-521.
+
+A started write-back of a CRT half's blinding pair is the one exception. Its r^-1 transfer carries
+the ``held`` bit, and the sequencer takes no abort at the boundary before a held step. An abort that
+arrives as the r^e write starts or while it runs is taken after the r^-1 write, at most two
+``XFER_KEY_OUT`` steps of a half-size field later (171 cycles each at 4,096 bits), so a valid
+record never holds half of a pair update. The ECC programs have no held step.
+
+An abort that arrives during the scrub marks the job aborted without shortening the scrub. The core
+clears its abort flag in the report cycle, because the sequencer of the next job samples the flag
+in the dispatch cycle.
 
 RSA programs
 ------------
@@ -259,7 +273,7 @@ constant table of ``srg_expseq_rom``. ``make rom`` rewrites the table, and ``mak
 of ``make lint``) fails when the committed table differs from what the source gives. Every entry
 point and every jump or call target is a named address in the table (``PC_ROUND_TAIL``,
 ``PC_SIGN_SQUARE``), so the table never holds a bare target. The programs and their costs are
-described in ``doc/cost.rst``.
+described in "RSA operation costs".
 
 Key-generation sub-jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -299,7 +313,7 @@ it stays below 2^1023 + 2, because a job holds at most 16 entropy words.
 
 Key preparation runs the steps of the import after the blob checks: N = p q, the consistency test,
 R^2 and the pairs, N to the output slot, then the header. The exact costs are L_round and L_prep in
-``doc/cost.rst``.
+"RSA operation costs", section Key-generation sub-jobs.
 
 ECC sequencer
 -------------
@@ -388,7 +402,7 @@ Python's cryptography, and ``make check-ecc-rom`` checks that both generated tab
 Values of P-521 that end inside a word (the 521-bit hash and the 585-bit nonce) are masked with
 two one-word long multiplies, because the ALU has no logic operations.
 
-The cost formulas and figures are in ``doc/cost.rst``.
+The cost formulas and figures are in "RSA operation costs", section ECC operations.
 
 Verification
 ------------

@@ -35,8 +35,8 @@ result bank that the product does not read.
      - start of a job, in the dispatch cycle
    * - ``abort_i``
      - in
-     - the job ends at the next step boundary with ``FAULT``, except that a started blinding-pair
-       write-back is finished first
+     - the job ends with ``FAULT`` at a step boundary ("Exponentiation core", Job timing and
+       scrub)
    * - ``busy_o``, ``done_o``, ``status_o``, ``result_o``
      - out
      - ``done_o`` is one cycle, with the status and result code
@@ -382,8 +382,8 @@ A job that ends early is refunded to the cycles it used. L then is:
      - 1 plus the steps run, up to the refused transfer
    * - ``abort_i`` seen
      - ``FAULT``
-     - 2 plus the steps started before it was seen, and x(KEY_OUT, e_h) more when it was seen
-       during the r^e write-back of a CRT half
+     - 2 plus the steps started up to and including the cycle it was seen, and x(KEY_OUT, e_h)
+       more when the last of them is the r^e write-back of a CRT half
 
 The import checks in V run in this order, each followed by its jump (1 cycle): the top-bit checks
 of p, q and N (4 each), then the load of e (x(STAGE_IN, 2)) and its check (4). The discard step
@@ -543,8 +543,8 @@ The four transfers of eight words are d, its padding, u and its padding.
 and is charged the bound z = L. The job's cost adds 2 and the scrub (8 M + 1) to each program, as
 for RSA. ``op_cost`` computes these formulas from ``size_bits``.
 
-Early ends
-~~~~~~~~~~
+ECC early ends
+~~~~~~~~~~~~~~
 
 A job that ends on a public check ends at once and is refunded the rest of its charge. A ``FAULT``
 of an ECDH or of a public-key computation also ends at once, while the alarm is raised. The cycles
@@ -621,8 +621,8 @@ The all-zero result ends with ``POINT_INVALID`` before the result transfer. The 
 ``ECDSA_SIGN`` has no early end. The job's cost adds 2 and the scrub (8 M + 1) to every line, as
 for a full program, so the scrub is the only term that depends on M.
 
-Figures
-~~~~~~~
+ECC figures
+~~~~~~~~~~~
 
 Core-busy cycles at the default build (eight PEs, M = 128), scrub included. The private figures
 were measured by ``make test-core-ecc`` (P-256, X25519) and ``make test-core-ecc-full`` (P-384,

@@ -347,13 +347,13 @@ Any other opcode completes with ``BAD_OPCODE``.
 Miller-Rabin limit
 ^^^^^^^^^^^^^^^^^^
 
-Let w - 1 = 2^s d with d odd. A round compares its value with 1 and with w - 1 only during the
-last 64 squarings of a^(w-1), and takes the bits of w - 1 above them by a fixed window. Public and
-private rounds run this one schedule and are charged one cost per size (``doc/cost.rst``). A
-candidate with s above 64 is therefore never seen to pass, and its round gets result code 0 even
-when w is prime, with or without ``PUBLIC``. Among random odd candidates this happens with
-probability 2^-64. A host that must test a candidate of the form 2^s d + 1 with s above 64 has to
-use another method.
+Let w - 1 = 2^s d with d odd. A round compares its value with 1 and with w - 1 only during the last
+64 squarings of a^(w-1), and takes the bits of w - 1 above them by a fixed window. Public and
+private rounds run this one schedule and are charged one cost per size ("RSA operation costs",
+section RSA_MR_ROUND). A candidate with s above 64 is therefore never seen to pass, and its round
+gets result code 0 even when w is prime, with or without ``PUBLIC``. Among random odd candidates
+this happens with probability 2^-64. A host that must test a candidate of the form 2^s d + 1 with s
+above 64 has to use another method.
 
 Status codes
 ~~~~~~~~~~~~
@@ -517,9 +517,6 @@ size - 1 descriptors. The completion ring is full when ``CQ_TAIL`` + 1 equals ``
   them that still wait for room. The queue manager tests one waiting writer of each partition per
   cycle, in turn, so a writer joins at most nine cycles after the count has reached zero. The
   order between writers that join in the same cycles is free.
-- The descriptor read of a partition whose ring has just become non-empty is issued two cycles after
-  the ``SQ_TAIL`` write when no other partition is waiting, and each partition ahead of it in round
-  robin adds at most two cycles plus any ``ARREADY`` stall.
 - A partition's jobs in flight are those fetched and not yet completed, plus the records waiting in
   its completion overflow FIFO (`Errors`_).
 
@@ -922,10 +919,10 @@ The partition's reset completes only after that.
 Charge
 ~~~~~~
 
-Each sub-job is charged at dispatch with the cost function of its opcode (``doc/cost.rst``) and
-refunded like any job. The completion's ``charged`` field is the sum of the cycles the request's
-sub-jobs held cores. The clear, draws, trial division, inversions, the product and the record
-accesses use no core and are not charged.
+Each sub-job is charged at dispatch with the cost function of its opcode ("RSA operation costs",
+sections Key-generation sub-jobs and ECC operations) and refunded like any job. The completion's
+``charged`` field is the sum of the cycles the request's sub-jobs held cores. The clear, draws,
+trial division, inversions, the product and the record accesses use no core and are not charged.
 
 Steps on the shared engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -998,6 +995,19 @@ each dispatch, but its next job arrives while earlier ones hold cores and gains 
 partition that was idle therefore takes the first core to free ahead of partitions that stay
 backlogged, if its deficit is not negative.
 
+The light-load bound is taken from the cycle a job is ready on chip, in which the queue manager
+hands it to the scheduler with its operands staged. From that cycle, a job of a newly backlogged
+partition whose deficit is not negative is dispatched within the remaining run time of the first
+core to free, up to that core's end report (job and scrub done), plus 200 cycles. A core that frees
+while the job is still being fetched or staged does not count. The busy partitions may take that
+core, and the bound then runs from the next core to free.
+
+The fetch engine starts the fetch of a partition whose ring has just become non-empty in the first
+cycle of the response to its ``SQ_TAIL`` write, when no other fetch waits. Each partition whose
+fetch waits ahead of it in round robin delays the start by at most two cycles plus any ``ARREADY``
+stall. The descriptor read is on the AR channel two cycles after the start when no other read
+waits.
+
 An RSA-CRT job runs as two halves on two different cores (on the same core in a one-core build). A
 first half is dispatched only when a CRT hand-over entry is free, and its second half is served with
 the priority above. If either half ends early, the other is cancelled if it has not started, and the
@@ -1043,7 +1053,8 @@ and 128. The constant q of a new modulus takes 12 cycles and the clear of the mu
 registers 3.
 
 The per-operation costs are built from T(m), the ALU and transfer cycles and the scrub, and are
-listed in the cost table of the core (``doc/cost.rst``), which is part of this specification.
+listed in "RSA operation costs" (sections Cost and ECC operations), which is part of this
+specification.
 
 Errors
 ------
@@ -1144,9 +1155,8 @@ Requests that meet
      - the reset ends the users and completes without waiting for the zeroization; the record
        stays marked, and the engine zeroizes it afterwards with no completion
    * - partition reset while its CRT halves run on two cores
-     - both halves stop at their next product boundary (a half inside its blinding-pair
-       write-back first finishes the pair), both cores scrub, the hand-over entry is freed, and no
-       completion is written
+     - both halves stop as a partition reset stops a running job (`Partition reset`_), both cores
+       scrub, the hand-over entry is freed, and no completion is written
    * - APB access and page access in the same cycle
      - independent; their order is free
    * - two partitions' doorbells in the same cycle
@@ -1178,10 +1188,10 @@ Partition reset
 Management writes 1 to the partition's bit of ``PART_RESET``. From that cycle:
 
 - the partition fetches nothing more, its staged jobs and pending CRT halves are dropped;
-- its running jobs stop at their next Montgomery product boundary, their cores scrub and become
-  free, its CRT hand-over entries and blinding locks are released. A CRT half that has started to
-  write its blinding pair back to the key record first writes the second value of the pair, so a
-  valid record never holds half an update (``doc/cost.rst``, Early ends);
+- its running jobs stop at their next step boundary, their cores scrub and become free, and its
+  CRT hand-over entries and blinding locks are released. The boundary, its worst case and the
+  blinding-pair write-back that is finished first are given in "Exponentiation core", section Job
+  timing and scrub;
 - AXI transactions already issued complete on the bus; read data is discarded and the remaining
   beats of write bursts go out with ``WSTRB`` zero; an output slot stays allocated until every
   burst that reads it has its write response;
