@@ -991,8 +991,8 @@ while the partition holds none of the following:
 - a core, from the dispatch cycle of one of its jobs until the scheduler takes that job's end
   report;
 - a CRT hand-over entry, from the dispatch of a job's first half until the job completes;
-- its key-generation context, from the cycle a request is handed to the context until the
-  generation ends.
+- a key generation, from the cycle after the scheduler hands the request to the key generator
+  until the generation ends.
 
 A job that arrives in the cycle in which the last hold ends does not count. The queue manager stages
 a partition's jobs one at a time and a generation issues its sub-jobs one at a time, so a busy
@@ -1008,7 +1008,10 @@ hands it to the scheduler with its operands staged. From that cycle, a job of a 
 partition whose deficit is not negative is dispatched within the remaining run time of the first
 core to free, up to that core's end report (job and scrub done), plus 200 cycles. A core that frees
 while the job is still being fetched or staged does not count. The busy partitions may take that
-core, and the bound then runs from the next core to free.
+core, and the bound then runs from the next core to free. The pick reads registered state, so a
+job handed over on frame phase 3 or 4 is first seen by the pick of the next frame. A core that the
+dispatch in between takes is not free for it, and its bound runs from the next core to free after
+that dispatch.
 
 The fetch engine starts the fetch of a partition whose ring has just become non-empty in the first
 cycle of the response to its ``SQ_TAIL`` write, when no other fetch waits. Each partition whose

@@ -78,8 +78,8 @@
   endtask
 
   // One light job, rung at the given cycle. A job handed off in the two cycles before a round's
-  // dispatch misses that pick and waits for the round to end, which the bound as measured here
-  // does not allow for. Such a job is printed and not checked.
+  // dispatch misses that pick, so the core the round takes is not free for it and its bound runs
+  // from the next core to free after that dispatch.
   task automatic light_between_rounds(int light, longint doorbell_at, string where,
                                       output longint handoff_delay, output bit checked);
     int tag;
@@ -105,13 +105,12 @@
       fail($sformatf("light job charged %0d, more than its quantum %0d", charge, light_quantum));
     handoff_delay = short_handoff - doorbell_at;
 
-    first = first_free_after(short_handoff);
     missed = round_after > short_handoff && round_after <= short_handoff + PICK_CYCLES;
+    first = first_free_after(missed ? round_after : short_handoff);
     $display("light-generation: %s of round %0d, hand-off %0d with the generation %s, next round %s, first core free %0d, dispatch %0d, %0d cycles after the core freed%s",
              where, rounds_dispatched, short_handoff, short_beside ? "on a core" : "off the cores",
              round_after < 0 ? "after it" : $sformatf("at %0d", round_after), first,
              short_dispatch, short_dispatch - first, missed ? ", pick missed" : "");
-    if (missed) return;
     if (short_dispatch > first + 200)
       fail($sformatf("light job dispatched %0d cycles after the first core freed, bound 200",
                      short_dispatch - first));
