@@ -270,6 +270,8 @@ int tlm_product_cycles(int m) { return cost_product_cycles(m); }
 
 int tlm_scrub_cycles(void) { return cost_scrub_cycles(); }
 
+int tlm_key_out_cycles(int w) { return cost_key_out_cycles(w); }
+
 /* WINDOWS AND ERRORS */
 static int range_allowed(int part, uint64_t addr, int host_words, int is_write) {
   if (host_words == 0) return 1;

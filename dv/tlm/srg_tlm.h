@@ -93,6 +93,7 @@ int tlm_record_valid(int slot);
 /* COSTS */
 int tlm_product_cycles(int m);
 int tlm_scrub_cycles(void);
+int tlm_key_out_cycles(int w);
 
 #ifdef __cplusplus
 }

@@ -65,6 +65,8 @@ static int x_in(int w) { return xfer(XFER_PORT_IN, w); }
 static int x_key_out(int w) { return xfer(XFER_PORT_OUT, w); }
 static int x_slot(int w) { return xfer(XFER_SLOT, w); }
 
+int cost_key_out_cycles(int w) { return x_key_out(w) - 1; }
+
 static uint64_t finish(uint64_t steps) { return steps + (uint64_t)cost_scrub_cycles() + 1; }
 
 /* SHARED BLOCKS */

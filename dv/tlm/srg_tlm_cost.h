@@ -16,6 +16,7 @@ void cost_init(int num_pe, int max_bits);
 void cost_set_import_computes_n(int on);
 int cost_product_cycles(int m);
 int cost_scrub_cycles(void);
+int cost_key_out_cycles(int w);
 
 /* RSA_MODEXP of n bits with an exponent of exp_bits bits (limbs, least significant first) and
    a modulus of modulus_bits significant bits. */

@@ -75,6 +75,7 @@ module tb_top;
   import "DPI-C" function int tlm_record_valid(int slot);
   import "DPI-C" function int tlm_product_cycles(int m);
   import "DPI-C" function int tlm_scrub_cycles();
+  import "DPI-C" function int tlm_key_out_cycles(int w);
 
   // CLOCK, RESET AND WATCHDOG
   logic clk = 1'b0;
