@@ -194,9 +194,13 @@ Test                      Checks
                           (150 or 450) through its ring, the other partition's short job 1,500
                           cycles after the first dispatch must start within 200 cycles of the
                           first core end after its doorbell and last operand beat
-``part_reset_pair``       partition resets at five offsets after each CRT half's dispatch, inside
-                          and around its blinding-pair write-back, each followed by a signature
-                          with the same key against the model and no alarm
+``part_reset_pair``       partition resets 290, 304, 316, 328, 350 and 380 cycles after each CRT
+                          half's dispatch, each placed against the half's pair write-back (first
+                          r^e R to last r^-1 R key write of its core), with a reset before, inside
+                          and after it for each half, the aborted half's end reported within one
+                          half-size product or two half-size key writes plus the scrub, both pair
+                          values written or neither, then a signature with the same key against
+                          the model, its pair written at the same offsets and no alarm
 ========================  ==========================================================================
 
 The window tests run on ``half_bits``, whose operand registers are M = 64 words apart (RSA
@@ -910,8 +914,11 @@ Target outside CI             Runs
 ``test-top-full``             ``public``, ``crt``, ``malformed``, ``cq_fail``, ``part_reset``,
                               ``part_reset_crt``, ``random``, ``charges``, ``reset_crt_in_flight``
                               on the default build, ``modexp_window`` on ``half_bits``, and
-                              ``part_reset_pair_sweep`` (every second offset from 280 to 360) on
-                              the two-core, one-core and default builds
+                              ``test-top-reset-pair-long``
+``test-top-reset-pair-long``  ``part_reset_pair_sweep`` on the two-core, one-core and default
+                              builds, resets at every second cycle from 280 to 360 after each
+                              half's dispatch with the checks of ``part_reset_pair``, and at least
+                              one reset inside each half's pair write-back
 ``test-top-ecc-full``         ``ecc_*_p384``, ``ecc_*_p521``, ``ecc_x25519_many`` on the two-core
                               build, ``ecc_nonce_p384``, ``ecc_nonce_p521`` on the one-core build
 ``test-top-keygen-full``      ``kg_p384``, ``kg_p521``, ``keygen_smoke``
