@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L24. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L26. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the make target and test or run that
 covers it. Every target named is part of ``make test`` or ``make formal`` in CI unless the row says
@@ -537,8 +537,10 @@ it runs outside CI, in which case the long target is named.
        one more half-size key write ("Exponentiation core", Job timing and scrub).
      - ``test-core`` (aborts ``first_pair`` and ``second_pair`` inside the r^e write, the pair
        checked whole, then a signature on the same record); ``test-top`` (``part_reset_pair`` on
-       the two-core, one-core and default builds). Outside CI, ``make test-top-reset-pair-long``
-       resets at every second cycle from 280 to 360 after each half's dispatch.
+       the two-core, one-core and default builds, resets at 290 to 380 cycles after each half's
+       dispatch, each placed against the pair write-back the test observes, 318 to 366 cycles
+       after the dispatch, with resets before, inside and after it). Outside CI, ``make
+       test-top-reset-pair-long`` resets at every second cycle from 280 to 380.
    * - L23
      - A partition was newly backlogged whenever a job reached its empty queue. The queue
        manager stages a busy partition's jobs one at a time, so its queue runs empty after each
@@ -560,6 +562,34 @@ it runs outside CI, in which case the long target is named.
        met with the setup margin applied, and on any dropped constraint other than the expected
        notes on the port delays' reference pins.
      - ``make synth`` and the ``synth-*`` targets (outside CI)
+   * - L25
+     - The fix of L23 left three ways for a busy partition to be marked newly backlogged. A key
+       generation's sub-jobs reach the empty queue one after another with no core held between
+       them, so each marked its partition. With partition 0 generating an RSA-512 key and a light
+       job of partition 3 later in ring order, the generation's next round took the first core to
+       free and the light job waited the whole round (20,498 cycles on the default build and
+       23,428 on the minimum build). A job that reached the queue in the cycle its partition's
+       sub-job was dispatched was marked too, because the run record is loaded only at the end of
+       that cycle. The generation's hold could not be taken from the context's free signal,
+       because that is low for every partition while one request is fetched.
+     - serious
+     - A partition also holds from the dispatch cycle of its job and while it has a key generation
+       in progress, from the fetch of the request until the generation ends (``kg_active``). A
+       job handed over on frame phase 3 or 4 is first seen by the next frame's pick, which the
+       specification now states.
+     - ``test-sched`` (``test_light_generation`` and ``test_light_same_cycle`` on the one-core and
+       four-core benches, and ``fresh_holds_nothing`` checked on every cycle); ``test-top``
+       (``light_generation`` on the minimum and default builds); ``formal-sched``
+       (``fresh_holds_nothing`` and ``held_context_not_fresh``, by induction)
+   * - L26
+     - The quantum step counts a partition as waiting only while a job of it is at the head of its
+       queue. A partition of weight 8 whose next job is handed over 10 cycles after each of its
+       dispatches has credit but no head when the others are in debt, so the step comes and it
+       gets 0.363 of the core cycles against its share of 0.533.
+     - moderate
+     - Open. No fix is in the design. ``perf-fair``, whose partitions keep their rings full
+       through the queue manager, meets 5% at weights 1, 2, 4 and 8.
+     - ``test-sched-fair-staged``, a known failure in ``make test``
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``

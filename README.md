@@ -245,7 +245,10 @@ are those of runs that shared the machine with each other.
   weight-8 partition's jobs handed over one at a time, 10 cycles after each of its dispatches,
   fails: over 2 million cycles that partition gets 0.363 of the core cycles against its share of
   0.533 (31.9% less), and the others 0.091, 0.182 and 0.363 (about 36% more). It runs in `make
-  test` as a known failure. `perf-fair` and the testbench's `fairness` keep every queue filled.
+  test` as a known failure. The quantum step counts a partition as waiting only while a job of it
+  is at the head of its queue, so a partition whose next job is still being staged misses it.
+  `perf-fair`, whose partitions keep their rings full through the queue manager, meets 5%, and the
+  testbench's `fairness` keeps every queue filled (review case L26).
 - `make perf-fair-private` fails at commit 0868601, because with RSA-2048 or P-256 signatures in
   the mix the shares miss 5%. With RSA-2048 signatures the partition of weight 1 gets 20.44% less
   than its share and the partition of weight 2 22.24% more. With P-256 signatures the partitions
@@ -326,11 +329,15 @@ are those of runs that shared the machine with each other.
   fetched (`make test-top-default-light_fetch_0_150`). The minimum build's tests and the
   scheduler's four-core bench show it (`make test-sched`, `test_light_staged`, 1,556 cycles at
   commit 23895ab, which holds the test without the fix).
-- `part_reset_pair` resets at fixed offsets after each half's dispatch that fall inside the
-  blinding-pair write-back of today's program, and does not itself check where the reset landed.
-  The core testbench's `first_pair` and `second_pair` aborts do check that the abort arrived
-  inside the r^e write. The ROM's assertion checks only that a held word is a key write, not that
-  it follows the first write of its pair.
+- `part_reset_pair` places every reset against the pair write-back it observes (318 to 366 cycles
+  after a half's dispatch at 512 bits) and needs resets before, inside and after it, but runs at
+  512 bits only. The held write's worst case at 4,096 bits (171 cycles) is computed from the cost
+  functions, not simulated at the top level.
+- `light_generation` reaches the case of review case L25, a light job handed over just before a
+  generation's next round is dispatched, only because the test's bus answers without wait states
+  and the hand-off follows the doorbell by a fixed delay. A change of one or two cycles in the
+  executor or the hand-off path can move the hand-off out of that window, and the test then still
+  passes without testing the case (its log prints where each hand-off fell).
 - The ECC sequencer selects registers by the secret scalar bit, so RAM addresses follow the bits
   while the cycle count does not. Products and ALU operations never overlap, so a P-256 signature
   takes about 9.3 ms at 96 MHz.
