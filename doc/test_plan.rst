@@ -868,7 +868,8 @@ Known failures
 --------------
 
 A test that finds a fault of the design stays in the suite, listed in ``KNOWN_FAILING``
-(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``) and the README's known issues. Beside the list,
+(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``, ``SCHED_KNOWN_FAILING``) and the README's known
+issues. Beside the list,
 each such test has the message of its failed checks as a regular expression
 (``KNOWN_MESSAGE_<target>``), the number of checks that fail (``KNOWN_CHECKS_<target>``) and the
 simulator's log (``KNOWN_LOG_<target>``). It runs beside the others, and it fails as listed only
@@ -886,7 +887,9 @@ so do a build error, a missing tool, a missing log and a known failure that pass
 
 The list holds ``test-top-small-fair_rounds``, whose partition of weight 1 gets 5.89% less than
 its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is larger than 5% of that
-share. It fails one check, "a share is more than 5% from its weight's share". Outside CI, the ``read`` task of
+share. It fails one check, "a share is more than 5% from its weight's share". The list also
+holds ``test-sched-fair-staged``, whose partition of weight 8 gets 31.9% less than its share when
+its jobs are handed over one at a time (review case L26), with one check of the same message. Outside CI, the ``read`` task of
 ``make formal-qmgr-completion`` fails, and so do ``fair_private_rsa2048`` and ``fair_private_p256``
 of ``make perf-fair-private``, whose shares miss 5% because one signature (513,577 or 890,124
 core cycles) is 64% or 111% of the weight-1 partition's share of the window (800,000).
