@@ -2,6 +2,7 @@
 
 import argparse
 import hashlib
+import math
 import random
 import sys
 
@@ -14,6 +15,10 @@ SMALL_PRIMES = [p for p in range(3, 2000) if all(p % f for f in range(2, int(p**
 # trailing zeros than this fails every round.
 TAIL_BITS = 64
 ENTROPY_WORDS = 16
+
+# Public exponents of the signing keys, in turn by key index. The sizes with two keys get the
+# shortest and the longest e, 2^32 - 5 being the largest prime below 2^32.
+SIGNING_EXPONENTS = (3, (1 << 32) - 5, 65537)
 
 # DER prefix of a SHA-256 DigestInfo in an EMSA-PKCS1-v1_5 block
 SHA256_PREFIX = bytes.fromhex("3031300d060960864801650304020105000420")
@@ -202,12 +207,12 @@ def mr_cases(out, bits, draw, brief):
 # KEYS
 # The primes come from the seeded draw, so a failing key can be made again, and the library
 # loads them, which checks the key, and signs with them.
-def new_key(bits, q_above_p, draw):
-    e = 65537
+def new_key(bits, q_above_p, draw, e=65537):
     while True:
         p = random_prime(bits // 2, draw)
         q = random_prime(bits // 2, draw)
-        if p != q and (p * q).bit_length() == bits and (p - 1) % e and (q - 1) % e:
+        if (p != q and (p * q).bit_length() == bits and math.gcd(e, p - 1) == 1
+                and math.gcd(e, q - 1) == 1):
             break
     if (q > p) != q_above_p:
         p, q = q, p
@@ -244,12 +249,13 @@ def signing_keys(out, bits, count, draw, corners):
         signing_key(out, bits, index, draw, corners)
 
 
-# One key of a size, its import and its signatures. The index sets the key's order of primes,
+# One key of a size, its import and its signatures. The index sets the key's e, order of primes,
 # partition, slot and cores.
 def signing_key(out, bits, index, draw, corners):
     record = 1 + 11 * ((bits + 1023) // 1024) + 2 * ((bits + 511) // 512)
     q_above_p = index % 2 == 1
-    key, p, q, d, e = new_key(bits, q_above_p, draw)
+    e = SIGNING_EXPONENTS[index % len(SIGNING_EXPONENTS)]
+    key, p, q, d, e = new_key(bits, q_above_p, draw, e)
     n = p * q
     part = index % 8
     slot = (index * 37) % (512 - record)
