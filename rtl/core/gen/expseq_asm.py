@@ -8,6 +8,7 @@ from pathlib import Path
 
 prog = []      # (label or None, comment, text)
 labels = {}
+key_writes = {}  # offset and held flag of each key write, by address
 
 def lab(name):
     labels[name] = len(prog)
@@ -29,6 +30,8 @@ def xfer(op, r='RG_NONE', size='SZ_M', to_mod=0, mod=0, off=(0, 0, 0, 0, 0, 0), 
          held=0):
     imm, w, e, h, hs, f = off
     text = f"op_xfer({op}, {r}, {size}, {b(to_mod)}, {b(mod)}, 8'd{imm}, 2'd{w}, {b(e)}, 4'd{h}, 2'd{hs}, 2'd{f}, 3'd{blob}, {b(blob_second)})"
+    if op == 'XFER_KEY_OUT':
+        key_writes[len(prog)] = (off, held)
     emit(f"op_held({text})" if held else text)
 
 def const(d, size, source):
@@ -626,6 +629,25 @@ if missing:
     sys.exit('expseq_asm: undefined labels ' + ', '.join(missing))
 if len(prog) > PC_LIMIT:
     sys.exit(f'expseq_asm: {len(prog)} instructions do not fit {PC_LIMIT}')
+
+# HELD WORDS
+# The sequencer takes no abort at a held word's boundary. A held word must therefore be the r^-1 R
+# write that ends a pair update, right after the plain r^e R write of the same pair, or an abort
+# could be held off past another step. A jump or entry onto it would write r^-1 R alone.
+label_at = {where: name for name, where in labels.items()}
+for index, (text, _) in enumerate(prog):
+    if not (isinstance(text, str) and text.startswith('op_held(')):
+        continue
+    before = key_writes.get(index - 1)
+    if key_writes.get(index) != (OWN_RINV, 1):
+        problem = 'is not a key write of r^-1 R'
+    elif before != (OWN_RE, 0):
+        problem = 'does not follow a plain key write of r^e R of the same key'
+    elif index in label_at:
+        problem = f'is at label {label_at[index]}'
+    else:
+        continue
+    sys.exit(f'expseq_asm: held word {index} {problem}')
 
 
 def render(item):
