@@ -72,7 +72,8 @@ it runs outside CI, in which case the long target is named.
        cycles between keys.
      - serious
      - e is odd with 3 <= e < 2^32 and verify uses one fixed schedule over 32 exponent bits.
-     - ``test-core`` (equal cycles over 50 keys)
+     - ``test-core`` (equal cycles over the signing keys of each size, whose e is 3, 2^32 - 5 and
+       65537 in turn); ``test-core-keys-full``, outside CI (the same at 2,048 and 4,096 bits)
    * - 9
      - m = N + 1 signs to 1, verify fails, and any tenant can raise the alarm.
      - serious

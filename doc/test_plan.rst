@@ -27,8 +27,9 @@ Target                   Checks
 ``test-bnalu``           every ALU operation at m = 1 to 128, exact cycles
 ``test-common``          RAM wrappers, FIFOs and frame, RAMs in flops and on macros
 ``test-core``            RSA on two cores at 512 and 1,024 bits, corners, equal cycles over 50 keys
-                         and equal to the cost functions, aborts inside a half's blinding-pair
-                         write-back (``first_pair``, ``second_pair``) with the pair checked whole
+                         with e = 3, 2^32 - 5 and 65537 in turn and equal to the cost functions,
+                         aborts inside a half's blinding-pair write-back (``first_pair``,
+                         ``second_pair``) with the pair checked whole
 ``test-core-ecc``        P-256 and X25519 against Python, exact r and s, corners, cycles equal over
                          ten keys and to the cost functions, imports over another key's words, last
                          point check forced to fail, no result register loaded by a transfer
@@ -902,9 +903,10 @@ Target outside CI             Runs
 ============================  ======================================================================
 ``test-core-full``            long cases of the unit tests, also in ``test-core-ecc-full``,
                               ``test-mmul-full`` and ``test-divstep-long``
-``test-core-keys-full``       50 keys at 2,048 and 50 at 4,096 bits, each with its own import and
-                              CRT signature, every import and half equal to the cost function, in
-                              runs side by side (``test-core-keys-<bits>-<run>``)
+``test-core-keys-full``       50 keys at 2,048 and 50 at 4,096 bits with e = 3, 2^32 - 5 and 65537
+                              in turn, each with its own import and CRT signature, every import and
+                              half equal to the cost function, in runs side by side
+                              (``test-core-keys-<bits>-<run>``)
 ``check-programs``            ECC programs on the word-level model, with ``check-early-ends``
 ``coverage-divstep``          the divstep engine's own coverage
 ``test-top-full``             ``public``, ``crt``, ``malformed``, ``cq_fail``, ``part_reset``,
