@@ -291,11 +291,12 @@ pnr-equiv: $(BUILD)/lists/srg_top.elab.f
 
 # The routed layout is finished by the flow, which writes the final DEF and merges the macros'
 # GDS into the design's with KLayout. The PDK's KLayout DRC deck then runs on the merged GDS in its
-# deep (hierarchical) mode, without the density rules, because the layout has no metal fill.
-# Every process of the deck reads the whole GDS and all of its layers before its first rule, so
-# the deck's 37 rule tables run in one process and its extra rules in a second process beside it,
-# each on DRC_THREADS threads, rather than one process per table. DRC_FLAGS can add options of the tables' run, such as a
-# choice of tables. The target fails on any violation, when either process fails and when a
+# deep (hierarchical) mode, without the density rules, because the layout has no metal fill. Its
+# 37 rule tables run in one process and its extra rules in a second one after it, each on
+# DRC_THREADS threads. Every process reads the whole GDS and derives all of its layers before its
+# first rule, which takes about 15 GB at the layout build, so the two never run side by side and
+# the tables are not split into a process each. DRC_FLAGS can add options of the tables' run, such
+# as a choice of tables. The target fails on any violation, when either process fails and when a
 # result database is missing.
 PNR_GDS      = $(PNR_RESULTS)/6_final.gds
 DRC_DIR     := $(PNR_DIR)/drc
@@ -313,12 +314,11 @@ pnr-drc:
 	tables=0; extra=0; \
 	  python3 $(DRC_HOME)/run_drc.py --path=$(PNR_GDS) --topcell=srg_top \
 	    --run_dir=$(abspath $(DRC_DIR))/tables --run_mode=deep --mp=1 --density_thr=$(DRC_THREADS) \
-	    --no_density --disable_extra_rules $(DRC_FLAGS) > $(DRC_DIR)/tables.log 2>&1 & \
+	    --no_density --disable_extra_rules $(DRC_FLAGS) > $(DRC_DIR)/tables.log 2>&1 || tables=$$?; \
 	  klayout -b -r $(DRC_HOME)/rule_decks/sg13g2_maximal.drc -rd input=$(PNR_GDS) -rd topcell=srg_top \
 	    -rd report=$(abspath $(DRC_DIR))/extra.lyrdb -rd log=$(abspath $(DRC_DIR))/extra_rules.log \
 	    -rd threads=$(DRC_THREADS) -rd run_mode=deep -rd no_recommended=false \
 	    > $(DRC_DIR)/extra.log 2>&1 || extra=$$?; \
-	  wait $$! || tables=$$?; \
 	  reports=$$(find $(DRC_DIR) -name '*.lyrdb'); \
 	  [[ -s $(DRC_DIR)/extra.lyrdb && -n $$(find $(DRC_DIR)/tables -name '*.lyrdb') ]] || { \
 	    tail -20 $(DRC_DIR)/tables.log $(DRC_DIR)/extra.log; echo "pnr-drc: no result database"; exit 1; }; \
