@@ -214,13 +214,17 @@ are those of runs that shared the machine with each other.
   0.100 ns before the latest). A port check is off by up to these differences, which are smaller
   than every port's slack. The reference pins stand for the bus fabric's registers, so they are
   compared with the ends of our registers, not of the macros.
-- `make pnr-drc` has not been run on the layout of commit b11b3a0, because it needs a machine of
-  its own for hours and this layout, its proofs and the release runs shared one. The deck offers
-  no tiled mode (its run modes are deep and flat). Scaled from small layouts, the deck's extra
-  rules alone need about 8 to 18 hours on two threads. A run of the deck's precheck rules alone
-  (`run_drc.py --precheck_drc`, deep mode, density off) on the GDS of commit c6fcc05, beside other runs, was
-  stopped after 31 minutes at up to 12 GB, still deriving layers before its first rule. LVS has
-  not been run, because the flow has no LVS step for this PDK and the SRAM macros have no
+- `make pnr-drc` has not run to its end on any layout of the full design, so the layout is checked
+  for DRC by the router alone. The deck's deep mode spends most of its time in the flat top cell,
+  so its threads gain little. A run of the rule tables on the layout of commit b11b3a0 read the
+  GDS and its 303 layers in about 18 minutes and was still deriving layers after 46 minutes, at
+  15 GB and before its first rule, when it was stopped because the design changed. Runs of both
+  parts of the deck on a 400 um window of that layout (1/97 of its cells, with its hierarchy)
+  took 196 s for the tables and 770 s for the extra rules on one thread. Scaled to the whole die,
+  that is about 6 to 7 hours for the tables and over a day for the extra rules, more than the
+  layout's release runs can give it. The deck's tiled mode is not used: on the window it lost rule
+  NW.b1 and split markers at tile edges, and on a small block it reported false pSD.d markers.
+  LVS has not been run, because the flow has no LVS step for this PDK and the SRAM macros have no
   netlists.
 - CI misses its aim of 75 minutes on two processors, and its time on eight free processors has not
   been measured on the repaired design. The `.ci/run` of commit b893443 on a clean clone with an
