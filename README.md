@@ -113,10 +113,10 @@ Every figure below names the make target that measured it.
 | --- | --- | --- | --- |
 | 1,024-bit Montgomery product, 8 PEs | at most 170 cycles | 164 cycles | `make test-mmul` |
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
-| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit b11b3a0 (the design of c92242f) | `make perf-sign` |
-| Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0696, 0.1377, 0.2683, 0.5243 (+4.41%, +3.31%, +0.62%, -1.69% of the weighted share), at commit b11b3a0 (the design of c92242f) | `make perf-fair` |
+| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit 9de6dc4 | `make perf-sign` |
+| Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0692, 0.1372, 0.2704, 0.5232 (+3.82%, +2.91%, +1.39%, -1.90% of the weighted share), at commit 9de6dc4 | `make perf-fair` |
 | The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1630, 0.2971, 0.4868 (-20.44%, +22.24%, +11.42%, -8.72% of the weighted share). P-256: 0.1080, 0.2252, 0.2621, 0.4046 (+62.06%, +68.89%, -1.70%, -24.13%). Miller-Rabin rounds met: 0.0697, 0.1376, 0.2670, 0.5257 (+4.55%, +3.18%, +0.13%, -1.43%). At commit 0868601 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
-| Light-load job start after the first core frees | at most 200 cycles | every one of 71 light-load jobs within the bound, the latest 8 cycles after the first core freed, at commit b11b3a0 (the design of c92242f); behind a partition whose backlog is fetched through its ring, 4 to 5 cycles on the minimum build and 6 to 8 cycles on the default build | `make perf-fair`, `make test-top` (`light_fetch_*`) |
+| Light-load job start after the first core frees | at most 200 cycles | every one of 72 light-load jobs of `perf-fair` within the bound, the latest 8 cycles after the first core freed, at commit 9de6dc4; behind a partition whose backlog is fetched through its ring (`light_fetch_*`), 6 cycles on the minimum and the default build; beside a partition that runs a key generation alone (`light_generation`), 3 to 8 cycles on the minimum build and 3 to 4 on the default build, at commit f76c540 | `make perf-fair`, `make test-top` |
 | Victim results and share with a flooding partition | identical, share within 5% | victim results identical with and without the flood; victim share 0.4888 of 0.5 (-2.23%) | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | equal over 50 keys at 512 bits (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
 | The same at 2,048 and 4,096 bits | at least 50 keys and messages | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit b57b184 and again at commit b11b3a0 (the design of c92242f). Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit b11b3a0 (the design of c92242f) | `make test-core-keys-full`, `make test-core-full` |
@@ -124,21 +124,21 @@ Every figure below names the make target that measured it.
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit b11b3a0 (the design of c92242f) | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,556/2,618), 98.6% of branches (1,734/1,758), 52 of 52 cover points, at commit b893443 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run from the fetch engine's partition register to the fetch status (0.016 ns) and inside the multiplier's quotient unit (0.028 ns); 1,208,252 cells, 129,183 registers, 22.6 mm², at commit b11b3a0 (the design of c92242f). At the default effort the same design misses the margin by 0.41 ns, from a core's operand RAM macro to the RSA sequencer's `top_bit_q` | `make synth` |
-| Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124k cells | `make synth-mmul` |
-| Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.008 ns beyond it (synthesis estimate), 50,162 cells | `make synth-sched SYNTH_MARGIN=0.5` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run inside a core's multiplier, from its pass control to the quotient unit (0.020 ns), and from the scheduler's pick to its deficit registers (0.026 ns); 1,208,374 cells, 129,183 registers, 22.6 mm², at commit f76c540 | `make synth` |
+| Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124,140 cells, at commit f76c540 | `make synth-mmul` |
+| Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 50,992 cells, 5,485 registers, at commit f76c540 | `make synth-sched SYNTH_MARGIN=0.5` |
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets 96 MHz but misses the 0.5 ns margin by 0.06 ns (estimate of the layout) on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, whose delays the unit's own constraints set; 127,742 cells, 10,470 registers, at commit 3a344be | `make synth-keystore SYNTH_MARGIN=0.5` |
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 106,486 cells, 14,023 registers, at commit bdd5482 | `make synth-qmgr SYNTH_MARGIN=0.5` |
-| Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs | `make formal-sched` |
+| Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs; so are the light-load rule's holds (a newly backlogged partition holds no core and no CRT entry, and no arrival marks a partition with a key generation in progress) | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (Test plan, section Completion bound of the queue manager) | `make formal-qmgr-completion` |
-| RSA-512 key generation, two-core build, fixed seed | | 1,678,411 cycles, of which cores were held 1,591,976, 309 candidates drawn | `make test-top-small-kg_rsa_e65537` |
+| RSA-512 key generation, two-core build, fixed seed | | 847,841 cycles, of which a sub-job was out for 813,169 (812,756 on cores), 116 candidates drawn, at commit f76c540 | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,074 and 20,838,524 cycles, 8 candidates each, at commit b11b3a0 (the design of c92242f) | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096, at commit b11b3a0 (the design of c92242f) | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
-| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit b11b3a0 (the design of c92242f): 670,662 cells and 11 SRAM macros on a 4.77 mm die, all 671,241 nets routed, 0 router DRC, power grid connected, slow corner setup +0.476 ns and hold +0.501 ns, fast corner setup +3.139 ns and hold +0.308 ns; 27 minutes on two processors at 7.4 GB | `make pnr` |
-| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit b11b3a0 (the design of c92242f): routed against synthesized, register by register (21 s), and synthesized against RTL with unknown RTL values as don't-care (478 s), 500 s in all | `make pnr-equiv` |
-| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit b11b3a0 (the design of c92242f) (27 checks each) | `make pnr-gate` |
-| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit b11b3a0 (the design of c92242f) | `make pnr-reset-check` |
+| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit f76c540: 682,928 cells and 11 SRAM macros on a 4.77 mm die, all 683,520 nets routed, 0 router DRC, power grid connected, slow corner setup +0.311 ns and hold +0.565 ns, fast corner setup +2.784 ns and hold +0.310 ns; 15 minutes on four processors | `make pnr PNR_CORES=4` |
+| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit f76c540: routed against synthesized, register by register (25 s), and synthesized against RTL with unknown RTL values as don't-care (917 s), 945 s in all | `make pnr-equiv` |
+| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit f76c540 (27 checks each) | `make pnr-gate` |
+| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit f76c540 | `make pnr-reset-check` |
 | Key store split into units proved equal to its single-module form | proved | proved sequentially, registers free, at the default build, for the split of commit ff9e4d6 against commit 527d1a5, in 716 s of proof and 13 minutes in all at 3.2 GB, run at commit 4f3edba. The claim-cycle change of commit 3a344be (review case L21), made after the split and kept since, is covered by the key store's tests and proofs and not by this check | `make equiv-keystore-split` |
 
 Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
@@ -192,26 +192,26 @@ are those of runs that shared the machine with each other.
   both corners, but of the release runs `make test-top-full`, `make test-top-ecc-full` and `make
   test-top-sweep` did not finish on commit b11b3a0 (Release runs), and `make pnr-drc` has not run.
 - `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it only at high
-  effort. At the default effort the same design misses the margin by 0.41 ns, so 0.09 ns of it
-  is left, on paths from the cores' operand RAM macros to the RSA sequencer's exponent
-  scan and digit registers and on the validator's window check. The estimate moves by up to
-  0.4 ns between changes and by up to 0.8 ns between a unit alone and the whole design, so the
-  margin is thin.
+  effort. At the default effort the design of commit b11b3a0 missed the margin by 0.41 ns, so
+  0.09 ns of it was left, on paths from the cores' operand RAM macros to the RSA sequencer's
+  exponent scan and digit registers and on the validator's window check. The estimate moves by
+  up to 0.4 ns between changes and by up to 0.8 ns between a unit alone and the whole design, so
+  the margin is thin.
 - `make synth-keystore SYNTH_MARGIN=0.5` misses the 0.5 ns margin by 0.06 ns at commit 3a344be, on
   the path from `job_zero_req_i` to `job_zero_ready_o`, whose port delays the unit's own
   constraints assume. In the layout and the full synthesis that path meets its margin.
 - The layout repairs setup to 0.25 ns and hold to 0.3 ns, and repairs once more after detailed
-  routing on extracted wires (`pnr/config.mk`). The hold margin cost 59,456 hold buffers in the
-  layout of commit b11b3a0. It was chosen because a margin of 0.2 ns, before the repair on
+  routing on extracted wires (`pnr/config.mk`). The hold margin cost 62,462 hold buffers in the
+  layout of commit f76c540. It was chosen because a margin of 0.2 ns, before the repair on
   extracted wires existed, left a fast-corner hold miss of 0.10 ns. A smaller margin with that
   repair has not been tried.
 - The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`). In
-  the layout of commit b11b3a0, by the report step of `make pnr`, the registers' clock arrives
-  between 1.628 and 1.798 ns at the slow corner and between 0.777 and 0.920 ns at the fast corner.
-  Both reference pins lie inside that range: at the slow corner they arrive at 1.740 and 1.714 ns
-  (0.112 and 0.086 ns after the earliest register, 0.058 and 0.084 ns before the latest), and at the
-  fast corner at 0.876 and 0.820 ns (0.099 and 0.043 ns after the earliest register, 0.044 and
-  0.100 ns before the latest). A port check is off by up to these differences, which are smaller
+  the layout of commit f76c540, by the report step of `make pnr`, the registers' clock arrives
+  between 1.625 and 1.735 ns at the slow corner and between 0.803 and 0.931 ns at the fast corner.
+  Both reference pins lie inside that range: at the slow corner they arrive at 1.721 and 1.659 ns
+  (0.096 and 0.034 ns after the earliest register, 0.014 and 0.076 ns before the latest), and at the
+  fast corner at 0.875 and 0.825 ns (0.072 and 0.022 ns after the earliest register, 0.056 and
+  0.106 ns before the latest). A port check is off by up to these differences, which are smaller
   than every port's slack. The reference pins stand for the bus fabric's registers, so they are
   compared with the ends of our registers, not of the macros.
 - `make pnr-drc` has not run to its end on any layout of the full design, so the layout is checked
