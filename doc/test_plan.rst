@@ -27,9 +27,9 @@ Target                   Checks
 ``test-bnalu``           every ALU operation at m = 1 to 128, exact cycles
 ``test-common``          RAM wrappers, FIFOs and frame, RAMs in flops and on macros
 ``test-core``            RSA on two cores at 512 and 1,024 bits and CRT signatures at 576 bits,
-                         corners, equal cycles over 50 keys and equal to the cost functions, aborts
-                         inside a half's blinding-pair write-back (``first_pair``, ``second_pair``)
-                         with the pair checked whole
+                         corners, equal cycles over 50 keys with e = 3, 2^32 - 5 and 65537 in turn
+                         and equal to the cost functions, aborts inside a half's blinding-pair
+                         write-back (``first_pair``, ``second_pair``) with the pair checked whole
 ``test-core-ecc``        P-256 and X25519 against Python, exact r and s, corners, cycles equal over
                          ten keys and to the cost functions, imports over another key's words, last
                          point check forced to fail, no result register loaded by a transfer
@@ -42,7 +42,13 @@ Target                   Checks
 ``test-keystore``        key store and entropy, default and small builds, key store on macros
 ``test-sched``           scheduler and guard with stub cores, default and one-core builds, a light
                          partition beside a backlog that arrives one job at a time
-                         (``test_light_staged``)
+                         (``test_light_staged``), beside a key generation whose rounds follow
+                         each other, at five frame alignments and six offsets, with the first
+                         round of a generation from idle (``test_light_generation``), and behind
+                         a queue job handed over from 5 cycles before to 5 cycles after its
+                         partition's round is dispatched (``test_light_same_cycle``), and alone,
+                         as a known failure, fairness with the weight-8 partition's jobs staged
+                         one at a time (``test_fair_staged``, ``make test-sched-fair-staged``)
 ``test-guard``           guard alone: slots, release order, hand-over entries, alarm causes
 ``test-keygen``          RSA-512, P-256, X25519, two partitions, reset and entropy failure in
                          mid-generation, slots not owned, e = 3 and 65537, p at the bottom of its
@@ -197,9 +203,13 @@ Test                      Checks
                           (150 or 450) through its ring, the other partition's short job 1,500
                           cycles after the first dispatch must start within 200 cycles of the
                           first core end after its doorbell and last operand beat
-``part_reset_pair``       partition resets at five offsets after each CRT half's dispatch, inside
-                          and around its blinding-pair write-back, each followed by a signature
-                          with the same key against the model and no alarm
+``part_reset_pair``       partition resets 290, 304, 316, 328, 350 and 380 cycles after each CRT
+                          half's dispatch, each placed against the half's pair write-back (first
+                          r^e R to last r^-1 R key write of its core), with a reset before, inside
+                          and after it for each half, the aborted half's end reported within one
+                          half-size product or two half-size key writes plus the scrub, both pair
+                          values written or neither, then a signature with the same key against
+                          the model, its pair written at the same offsets and no alarm
 ========================  ==========================================================================
 
 The window tests run on ``half_bits``, whose operand registers are M = 64 words apart (RSA
@@ -355,6 +365,12 @@ Test                                                 Checks
                                                      once the P-256 key is made
 ``kg_light_load_one_key_long``                       the same with one key on at most two cores
 ``kg_light_load_rsa4096_long``                       the same beside RSA-4096
+``light_generation``                                 light-load bound of short jobs in mid-round and
+                                                     just before the next round of an RSA-512
+                                                     generation whose partition has no other job,
+                                                     default and minimum builds. A hand-off in the
+                                                     two cycles before a round's dispatch is printed
+                                                     and not checked
 ``keygen_smoke``                                     RSA-512 and P-256, cycles, sub-jobs, charge
 ===================================================  ===============================================
 
@@ -852,7 +868,8 @@ Known failures
 --------------
 
 A test that finds a fault of the design stays in the suite, listed in ``KNOWN_FAILING``
-(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``) and the README's known issues. Beside the list,
+(``TOP_KNOWN_FAILING``, ``KEYGEN_KNOWN_FAILING``, ``SCHED_KNOWN_FAILING``) and the README's known
+issues. Beside the list,
 each such test has the message of its failed checks as a regular expression
 (``KNOWN_MESSAGE_<target>``), the number of checks that fail (``KNOWN_CHECKS_<target>``) and the
 simulator's log (``KNOWN_LOG_<target>``). It runs beside the others, and it fails as listed only
@@ -870,7 +887,9 @@ so do a build error, a missing tool, a missing log and a known failure that pass
 
 The list holds ``test-top-small-fair_rounds``, whose partition of weight 1 gets 5.89% less than
 its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is larger than 5% of that
-share. It fails one check, "a share is more than 5% from its weight's share". Outside CI, the ``read`` task of
+share. It fails one check, "a share is more than 5% from its weight's share". The list also
+holds ``test-sched-fair-staged``, whose partition of weight 8 gets 31.9% less than its share when
+its jobs are handed over one at a time (review case L26), with one check of the same message. Outside CI, the ``read`` task of
 ``make formal-qmgr-completion`` fails, and so do ``fair_private_rsa2048`` and ``fair_private_p256``
 of ``make perf-fair-private``, whose shares miss 5% because one signature (513,577 or 890,124
 core cycles) is 64% or 111% of the weight-1 partition's share of the window (800,000).
@@ -896,8 +915,9 @@ CI aims at half an hour. The run of commit 8168f97 on eight otherwise idle proce
 Build        Tests in CI
 ===========  =======================================================================================
 two-core     ``TOP_CI_SMALL``
-default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``, ``part_reset_pair``
-min          ``smoke``, ``crt_all``, ``light_fetch_*``
+default      ``smoke``, ``modexp``, ``crt``, ``crt_all``, ``light_fetch_*``, ``part_reset_pair``,
+             ``light_generation``
+min          ``smoke``, ``crt_all``, ``light_fetch_*``, ``light_generation``
 layout       ``crt_all``
 one-core     ``reset_idle``, ``ecc_nonce_p256``, ``part_reset_pair``
 half_bits    ``modexp_window_caps``
@@ -908,17 +928,21 @@ Target outside CI             Runs
 ============================  ======================================================================
 ``test-core-full``            long cases of the unit tests, also in ``test-core-ecc-full``,
                               ``test-mmul-full`` and ``test-divstep-long``
-``test-core-keys-full``       50 keys at 2,048 and 50 at 4,096 bits, each with its own import and
-                              CRT signature, every import and half equal to the cost function, in
-                              runs side by side (``test-core-keys-<bits>-<run>``)
+``test-core-keys-full``       50 keys at 2,048 and 50 at 4,096 bits with e = 3, 2^32 - 5 and 65537
+                              in turn, each with its own import and CRT signature, every import and
+                              half equal to the cost function, in runs side by side
+                              (``test-core-keys-<bits>-<run>``)
 ``check-programs``            ECC programs on the word-level model, with ``check-early-ends``
 ``coverage-divstep``          the divstep engine's own coverage
 ``test-top-full``             ``public``, ``crt``, ``malformed``, ``cq_fail``, ``part_reset``,
                               ``part_reset_crt``, ``random``, ``charges``, ``reset_crt_in_flight``
                               on the default build, ``modexp_window`` on ``half_bits``, and
-                              ``part_reset_pair_sweep`` (every second offset from 280 to 360) on
-                              the two-core, one-core and default builds, beside everything of
-                              ``test-top`` and ``test-top-verilator``
+                              ``test-top-reset-pair-long``, beside everything of ``test-top`` and
+                              ``test-top-verilator``
+``test-top-reset-pair-long``  ``part_reset_pair_sweep`` on the two-core, one-core and default
+                              builds, resets at every second cycle from 280 to 380 after each
+                              half's dispatch with the checks of ``part_reset_pair``, and resets
+                              before, inside and after each half's pair write-back
 ``test-top-ecc-full``         ``ecc_*_p384``, ``ecc_*_p521``, ``ecc_x25519_many`` on the two-core
                               build, ``ecc_nonce_p384``, ``ecc_nonce_p521`` on the one-core build
 ``test-top-keygen-full``      ``kg_p384``, ``kg_p521``, ``keygen_smoke``

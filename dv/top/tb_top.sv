@@ -75,6 +75,7 @@ module tb_top;
   import "DPI-C" function int tlm_record_valid(int slot);
   import "DPI-C" function int tlm_product_cycles(int m);
   import "DPI-C" function int tlm_scrub_cycles();
+  import "DPI-C" function int tlm_key_out_cycles(int w);
 
   // CLOCK, RESET AND WATCHDOG
   logic clk = 1'b0;
@@ -298,6 +299,7 @@ module tb_top;
   `include "tb_top_review_gaps.svh"
   `include "tb_top_verify_fault.svh"
   `include "tb_top_fair_private.svh"
+  `include "tb_top_light_generation.svh"
 `endif
 
   // ENTROPY SOURCE
@@ -602,6 +604,10 @@ module tb_top;
       "zeroize_held_generation":
       fork
         test_zeroize_held_generation();
+      join
+      "light_generation":
+      fork
+        test_light_generation();
       join
       default:
       fork
