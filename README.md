@@ -115,12 +115,12 @@ Every figure below names the make target that measured it.
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
 | RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit 9de6dc4 | `make perf-sign` |
 | Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0692, 0.1372, 0.2704, 0.5232 (+3.82%, +2.91%, +1.39%, -1.90% of the weighted share), at commit 9de6dc4 | `make perf-fair` |
-| The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1630, 0.2971, 0.4868 (-20.44%, +22.24%, +11.42%, -8.72% of the weighted share). P-256: 0.1080, 0.2252, 0.2621, 0.4046 (+62.06%, +68.89%, -1.70%, -24.13%). Miller-Rabin rounds met: 0.0697, 0.1376, 0.2670, 0.5257 (+4.55%, +3.18%, +0.13%, -1.43%). At commit 0868601 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
+| The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1631, 0.2972, 0.4867 (-20.46%, +22.29%, +11.44%, -8.74% of the weighted share). P-256: 0.1081, 0.2253, 0.2620, 0.4046 (+62.09%, +68.96%, -1.74%, -24.13%). Miller-Rabin rounds met: 0.0696, 0.1376, 0.2663, 0.5265 (+4.47%, +3.23%, -0.15%, -1.29%). At commit 9de6dc4 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
 | Light-load job start after the first core frees | at most 200 cycles | every one of 72 light-load jobs of `perf-fair` within the bound, the latest 8 cycles after the first core freed, at commit 9de6dc4; behind a partition whose backlog is fetched through its ring (`light_fetch_*`), 6 cycles on the minimum and the default build; beside a partition that runs a key generation alone (`light_generation`), 3 to 8 cycles on the minimum build and 3 to 4 on the default build, at commit f76c540 | `make perf-fair`, `make test-top` |
 | Victim results and share with a flooding partition | results and share unchanged | victim results identical with and without the flood (442 checks); victim share 0.4894 of 0.5 (-2.11%), within the test's tolerance of 5%, at commit 1b89572 | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | equal over 50 keys at 512 bits, with e = 3, 2^32 - 5 and 65537 in turn (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
 | The same at 2,048 and 4,096 bits | at least 50 keys and messages | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, with e = 3, 2^32 - 5 and 65537 in turn, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit 9de6dc4. Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit 9de6dc4 | `make test-core-keys-full`, `make test-core-full` |
-| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit b11b3a0 (the design of c92242f) | `make test-core-ecc-full` |
+| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit 9de6dc4 | `make test-core-ecc-full` |
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit 9de6dc4 | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,556/2,618), 98.6% of branches (1,734/1,758), 52 of 52 cover points, at commit b893443 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
@@ -133,7 +133,7 @@ Every figure below names the make target that measured it.
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (Test plan, section Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 847,841 cycles, of which a sub-job was out for 813,169 (812,756 on cores), 116 candidates drawn, at commit f76c540 | `make test-top-small-kg_rsa_e65537` |
-| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,783,074 and 20,838,524 cycles, 8 candidates each, at commit b11b3a0 (the design of c92242f) | 3,782,771 and 20,838,109 cycles, 8 candidates each, at commit 9de6dc4
+| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,782,771 and 20,838,109 cycles, 8 candidates each, at commit 9de6dc4 | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it, at commit f76c540); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096, at commit 9de6dc4 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
 | Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit f76c540: 682,928 cells and 11 SRAM macros on a 4.77 mm die, all 683,520 nets routed, 0 router DRC, power grid connected, slow corner setup +0.311 ns and hold +0.565 ns, fast corner setup +2.784 ns and hold +0.310 ns; 15 minutes on four processors | `make pnr PNR_CORES=4` |
 | Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit f76c540: routed against synthesized, register by register (25 s), and synthesized against RTL with unknown RTL values as don't-care (917 s), 945 s in all | `make pnr-equiv` |
@@ -168,14 +168,14 @@ the DRC target only. Wall times are those of runs that shared eight processors w
 | --- | --- | --- |
 | `make perf-sign` | passed, 724.4 signatures a second | 1,288 s |
 | `make perf-fair` | passed, every share within 5%, 72 light-load jobs within the bound | 779 s |
-| `make perf-fair-private` | failed as listed (Known issues): the RSA-2048 and P-256 mixes miss 5%, the Miller-Rabin mix @ROUNDS@ | @FPWALL@ |
+| `make perf-fair-private` | failed as listed (Known issues): the RSA-2048 and P-256 mixes miss 5%, the Miller-Rabin mix meets it | 1,272 s |
 | `make test-core-full` | passed, 3,938 checks | 2,646 s |
 | `make test-core-keys-full` | passed, 50 keys at each of 2,048 and 4,096 bits with e = 3, 2^32 - 5 and 65537 in turn, 47,700 checks | 4,029 s |
-| `make test-core-ecc-full` | @CORE_ECC@ | @CEWALL@ |
+| `make test-core-ecc-full` | passed, 423 of 423 jobs | 1,458 s |
 | `make test-divstep-long` | passed, 101 checks | 10 s |
 | `make test-top-keygen-long` | passed, 7 tests | 3,016 s |
 | `make test-top-keygen-full` | passed, 13 tests and the model's checks | 836 s |
-| `make test-top-ecc-full` | @TOP_ECC@ | @TEWALL@ |
+| `make test-top-ecc-full` | passed, 19 tests on P-256, P-384, P-521 and X25519 and the model's checks | 7,063 s |
 | `make test-top-full` | passed, 107 simulator tests (`part_reset_pair_sweep` on the two-core, one-core and default builds among them) and the top level's Verilator coverage set | 6,340 s |
 | `make test-top-sweep` | passed, 85 tests (17 on each of the min, layout, two_pe, half_bits and default builds) | 6,549 s |
 | `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it | about 14 minutes, 1,422 s of processor time |
@@ -254,13 +254,13 @@ the DRC target only. Wall times are those of runs that shared eight processors w
   is at the head of its queue, so a partition whose next job is still being staged misses it.
   `perf-fair`, whose partitions keep their rings full through the queue manager, meets 5%, and the
   testbench's `fairness` keeps every queue filled (review case L26).
-- `make perf-fair-private` fails at commit 0868601, because with RSA-2048 or P-256 signatures in
-  the mix the shares miss 5%. With RSA-2048 signatures the partition of weight 1 gets 20.44% less
-  than its share and the partition of weight 2 22.24% more. With P-256 signatures the partitions
-  of weights 1 and 2 get 62.06% and 68.89% more and the partition of weight 8 24.13% less. One
+- `make perf-fair-private` fails at commit 9de6dc4, because with RSA-2048 or P-256 signatures in
+  the mix the shares miss 5%. With RSA-2048 signatures the partition of weight 1 gets 20.46% less
+  than its share and the partition of weight 2 22.29% more. With P-256 signatures the partitions
+  of weights 1 and 2 get 62.09% and 68.96% more and the partition of weight 8 24.13% less. One
   signature holds cores for 513,577 or 890,124 core-cycles, while the whole share of the weight-1
   partition over the window is 800,000. With private 512-bit Miller-Rabin rounds beside the mix on
-  four cores every share is within 5% (+4.55% at weight 1).
+  four cores every share is within 5% (+4.47% at weight 1).
 - Coverage is measured on the unit testbenches and the two-core top-level coverage set only. The
   top level's ECC, key-generation and performance tests and the other builds run on the
   simulator, which counts no coverage (Test plan, section Coverage).
