@@ -361,7 +361,8 @@ Generation time
 testbenches and prints, for every RSA generation, its cycles from the hand-over to the free
 context, the cycles with a sub-job out, the cycles the cores reported, the executor's cycles and
 the candidates drawn. The top-level testbench offers an entropy word in 3 of 4 cycles on average.
-No draw yielded in the run below, so entropy was never the limit.
+No draw yielded in the run below (``make test-top-small-kg_rsa_e65537`` at commit f76c540), so
+entropy was never the limit.
 
 .. list-table::
    :header-rows: 1
@@ -369,15 +370,15 @@ No draw yielded in the run below, so entropy was never the limit.
    * - RSA-512, e = 65537, two-core build
      - Cycles
    * - whole generation
-     - 1,678,411
+     - 847,841
    * - with a sub-job out (on cores)
-     - 1,592,818 (1,591,976)
+     - 813,169 (812,756)
    * - in executor steps
-     - 84,726
+     - 34,308
    * - outside sub-jobs and steps
-     - 867
+     - 364
    * - candidates drawn
-     - 309
+     - 116
 
 The figures are from ``make test-top-small-kg_rsa_e65537``. The time outside sub-jobs (85,593
 cycles) is the executor's steps plus the issue of each sub-job, and the core cycles are almost
