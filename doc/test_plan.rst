@@ -905,8 +905,8 @@ merges. Every target runs to its end, and ``make ci`` then fails if any failed. 
 the wall time and the user and system time of the whole run, package installation included.
 
 CI aims at half an hour. The run of commit 8168f97 on eight otherwise idle processors took
-1,431 s, and the run of commit b893443, on eight processors that also ran the release runs,
-2,622 s (section Times).
+1,431 s, the run of commit b893443, on eight processors that also ran the release runs, 2,622 s,
+and the run of commit 419619d on two processors that ran nothing else 5,283 s (section Times).
 
 ``make test`` holds the unit targets, ``test-top-tlm``, ``test-top-tlm-ecc``,
 ``test-top-tlm-keygen``, ``perf-flood`` and these top-level runs:
@@ -963,19 +963,20 @@ The figures are those of ``.ci/run`` on a clean clone with an empty ``HOME``. Th
 8168f97 had eight processors to itself. The run of commit b893443 had eight processors that also
 ran the release runs, so its times measure that load. The run of commit 8db9228, pinned to
 processors 0 and 1, ran beside other work on processors 2 to 7 and was stopped after 6,100 s in
-``make test``.
+``make test``. The run of commit 419619d was pinned to processors 0 and 1, which ran nothing else,
+while processors 2 to 7 ran release runs for its first 21 minutes.
 
-=================  ========================  ========================  ========================
-Step               8168f97, eight, wall s    b893443, eight, wall s    8db9228, two, wall s
-=================  ========================  ========================  ========================
-``make test``      1,427                     2,616                     stopped
-``make formal``    450                       939                       1,244
-``make mutants``   216                       331                       1,536
-``make lint``      404                       660                       619
-``make elab``      4                         13                        5
-``make coverage``  1                         2                         not run
-whole run          1,431 (processor 10,349)  2,622 (processor 12,612)  stopped after 6,100
-=================  ========================  ========================  ========================
+=================  ========================  ========================  ========================  ========================
+Step               8168f97, eight, wall s    b893443, eight, wall s    8db9228, two, wall s      419619d, two, wall s
+=================  ========================  ========================  ========================  ========================
+``make test``      1,427                     2,616                     stopped                   5,277
+``make formal``    450                       939                       1,244                     617
+``make mutants``   216                       331                       1,536                     423
+``make lint``      404                       660                       619                       311
+``make elab``      4                         13                        5                         4
+``make coverage``  1                         2                         not run                   2
+whole run          1,431 (processor 10,349)  2,622 (processor 12,612)  stopped after 6,100       5,283 (processor 10,498)
+=================  ========================  ========================  ========================  ========================
 
 Every simulation, coverage build and run and mutant row keeps its wall and processor seconds in a
 ``.time`` file beside its log. ``python3 dv/coverage/steps.py build`` prints the slowest steps with
