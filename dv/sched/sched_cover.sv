@@ -53,7 +53,7 @@ endmodule
 
 bind srg_sched_deficit srg_sched_deficit_cover #(
     .CFG      (CFG),
-    .DEFICIT_W(DEFICIT_W)
+    .DEFICIT_W(DeficitW)
 ) u_cover (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),

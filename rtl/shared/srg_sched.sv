@@ -72,7 +72,7 @@ module srg_sched
   localparam int unsigned NumParts = CFG.num_partitions;
   localparam int unsigned NumEntries = CFG.num_cores;  // CRT records, one per hand-over entry
   localparam int unsigned PartW = clog2_min1(NumParts);
-  localparam int unsigned DeficitW = COST_W + 2;
+  localparam int unsigned RefundW = COST_W + 2;
   localparam frame_phase_t PickPhase = frame_phase_t'((int'(FRAME_DISPATCH_PHASE) + FRAME_LEN - 1)
                                                       % FRAME_LEN);
   localparam frame_phase_t BeforePickPhase = frame_phase_t'((int'(PickPhase) + FRAME_LEN - 1)
@@ -166,7 +166,7 @@ module srg_sched
   cost_t                      charge;
   logic                       refund_valid;
   part_id_t                   refund_part;
-  logic signed [DeficitW-1:0] refund;
+  logic signed [ RefundW-1:0] refund;
   logic                       replenish;
   logic        [NumParts-1:0] nonneg;
 

@@ -3,7 +3,7 @@ module srg_sched_deficit
   import srg_pkg::*;
 #(
     parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
-    localparam int unsigned DEFICIT_W = COST_W + 2
+    localparam int unsigned REFUND_W = COST_W + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,24 +13,34 @@ module srg_sched_deficit
     input cost_t                              base_quantum_i, // low 32 bits used
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic                        charge_valid_i,
-    input part_id_t                    charge_part_i,
-    input cost_t                       charge_i,
-    input logic                        refund_valid_i,
-    input part_id_t                    refund_part_i,
-    input logic signed [DEFICIT_W-1:0] refund_i,        // charge minus cycles used
-    input logic                        replenish_i,
+    input logic                       charge_valid_i,
+    input part_id_t                   charge_part_i,
+    input cost_t                      charge_i,
+    input logic                       refund_valid_i,
+    input part_id_t                   refund_part_i,
+    input logic signed [REFUND_W-1:0] refund_i,        // charge minus cycles used
+    input logic                       replenish_i,
 
     output logic  [CFG.num_partitions-1:0] nonneg_o,
     output cost_t [CFG.num_partitions-1:0] charge_total_o
 );
 
+  localparam int unsigned NumCores = CFG.num_cores;
   localparam int unsigned NumParts = CFG.num_partitions;
   localparam int unsigned BaseW = 32;  // base quantum bits taken from the register
+  localparam int unsigned QuantumW = WEIGHT_W + BaseW;
 
-  logic        [NumParts-1:0][DEFICIT_W-1:0] quantum_q;
-  logic signed [NumParts-1:0][DEFICIT_W-1:0] deficit_q;
-  cost_t       [NumParts-1:0]                total_q;
+  // DEFICIT RANGE
+  // A deficit never falls below minus one largest cost. It never rises above a quantum plus the
+  // refunds of the jobs that were in flight at the last quantum step, and a partition has at most
+  // one plain job on each core and one CRT job in each hand-over entry. With a quantum below
+  // 2^40, the deficit stays below (2 * num_cores + 1) * 2^48, and one bit more holds the sign.
+  localparam int unsigned RefundsPending = 2 * NumCores;
+  localparam int unsigned DeficitW = COST_W + $clog2(RefundsPending + 1) + 1;
+
+  logic        [NumParts-1:0][QuantumW-1:0] quantum_q;
+  logic signed [NumParts-1:0][DeficitW-1:0] deficit_q;
+  cost_t       [NumParts-1:0]               total_q;
 
   // QUANTA
   // Registered so the multiplier is off the deficit update path. A weight change takes effect
@@ -40,38 +50,47 @@ module srg_sched_deficit
       quantum_q <= '0;
     end else begin
       for (int part = 0; part < NumParts; part++) begin
-        quantum_q[part] <= DEFICIT_W'(part_cfg_i[part].weight * base_quantum_i[BaseW-1:0]);
+        quantum_q[part] <= QuantumW'(part_cfg_i[part].weight) * base_quantum_i[BaseW-1:0];
       end
     end
   end
 
   // DEFICIT UPDATE
+  // A quantum step caps the deficit before the cycle's charge and refund are added, so neither is
+  // cut. The step tests only the sign: a deficit that is not negative becomes the quantum, and a
+  // debt gets the quantum added.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
       total_q   <= '0;
     end else begin
       for (int part = 0; part < NumParts; part++) begin
-        logic signed [DEFICIT_W-1:0] sum;
-        logic signed [DEFICIT_W-1:0] quantum;
-        logic                        charged;
-        logic                        refunded;
+        logic                       charged;
+        logic                       refunded;
+        logic signed [DeficitW-1:0] deficit;
+        logic signed [DeficitW-1:0] quantum;
+        logic        [DeficitW-1:0] credit;
+        logic        [DeficitW-1:0] debit;  // complement of the charge
+        logic        [DeficitW-1:0] refund;
+        logic        [DeficitW-1:0] carries;
 
-        charged = charge_valid_i && 32'(charge_part_i) == part;
+        charged  = charge_valid_i && 32'(charge_part_i) == part;
         refunded = refund_valid_i && 32'(refund_part_i) == part;
-        quantum = $signed(quantum_q[part]);
+        deficit  = deficit_q[part];
+        quantum  = $signed(DeficitW'(quantum_q[part]));
 
-        sum = deficit_q[part];
+        credit   = deficit;
         if (replenish_i) begin
-          sum = sum + quantum;
+          credit = deficit[DeficitW-1] ? deficit + quantum : quantum;
         end
-        if (charged) begin
-          sum = sum - $signed(DEFICIT_W'(charge_i));
-        end
-        if (refunded) begin
-          sum = sum + refund_i;
-        end
-        deficit_q[part] <= (sum > quantum) ? quantum : sum;
+
+        // The charge and the refund are added through one carry-save level, because the pick's
+        // and the result path's selects arrive late and must meet a single carry chain. The carry
+        // in completes the charge's two's complement.
+        debit   = charged ? ~DeficitW'(charge_i) : '1;
+        refund  = refunded ? DeficitW'(refund_i) : '0;
+        carries = (((credit & debit) | (credit & refund) | (debit & refund)) << 1) | DeficitW'(1);
+        deficit_q[part] <= (credit ^ debit ^ refund) + carries;
 
         case ({
           charged, refunded
@@ -86,7 +105,7 @@ module srg_sched_deficit
   end
 
   for (genvar part = 0; part < NumParts; part++) begin : g_out
-    assign nonneg_o[part] = !deficit_q[part][DEFICIT_W-1];
+    assign nonneg_o[part] = !deficit_q[part][DeficitW-1];
   end
 
   assign charge_total_o = total_q;
@@ -94,18 +113,34 @@ module srg_sched_deficit
   // ASSERTIONS
 `ifndef SYNTHESIS
   // A charge is made only from a non-negative deficit, so one largest cost bounds the debt.
-  localparam logic signed [DEFICIT_W-1:0] DebtLimit = -$signed({2'b00, {COST_W{1'b1}}});
+  localparam logic signed [DeficitW-1:0] DebtLimit = -$signed(DeficitW'({COST_W{1'b1}}));
 
   for (genvar part = 0; part < NumParts; part++) begin : g_checks
-    logic signed [DEFICIT_W-1:0] deficit;
-    logic signed [DEFICIT_W-1:0] quantum;
+    logic signed [DeficitW-1:0] deficit;
+    logic signed [DeficitW-1:0] quantum;
+    logic                       refunded;
+    logic                       stepped_q;  // a step without a refund of the partition
+    logic signed [DeficitW-1:0] step_quantum_q;
 
-    assign deficit = deficit_q[part];
-    assign quantum = quantum_q[part];
+    assign deficit  = deficit_q[part];
+    assign quantum  = $signed(DeficitW'(quantum_q[part]));
+    assign refunded = refund_valid_i && 32'(refund_part_i) == part;
 
-    deficit_capped :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) deficit <= quantum || $changed(quantum))
-    else $error("deficit of partition %0d above its quantum", part);
+    // The step is registered here, because $past of this net reads a stale value under Verilator.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stepped_q      <= 1'b0;
+        step_quantum_q <= '0;
+      end else begin
+        stepped_q      <= replenish_i && !refunded;
+        step_quantum_q <= quantum;
+      end
+    end
+
+    // A refund in the cycle of a step can leave the deficit above its quantum.
+    step_within_quantum :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stepped_q |-> deficit <= step_quantum_q)
+    else $error("quantum step left partition %0d above its quantum", part);
 
     deficit_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) deficit >= DebtLimit)

@@ -10,7 +10,7 @@ module srg_sched_done
     parameter type sub_end_t = srg_keygen_pkg::kg_sub_end_t,
     parameter type run_t = srg_sched_pkg::run_t,
     parameter type crt_t = srg_sched_pkg::crt_t,
-    localparam int unsigned DEFICIT_W = COST_W + 2
+    localparam int unsigned REFUND_W = COST_W + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,11 +52,11 @@ module srg_sched_done
     output logic                                      finish_go_o,
 
     // refunds and sub-job reports
-    output logic                        refund_valid_o,
-    output part_id_t                    refund_part_o,
-    output logic signed [DEFICIT_W-1:0] refund_o,
-    output logic                        sub_report_valid_o,
-    output sub_end_t                    sub_report_o,
+    output logic                       refund_valid_o,
+    output part_id_t                   refund_part_o,
+    output logic signed [REFUND_W-1:0] refund_o,
+    output logic                       sub_report_valid_o,
+    output sub_end_t                   sub_report_o,
 
     // job ends
     output logic     end_valid_o,
