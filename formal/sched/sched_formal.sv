@@ -35,7 +35,11 @@ module sched_formal
   localparam int unsigned NumCores = 2;
   localparam int unsigned NumParts = 3;
   localparam int unsigned MaxCost = 15;
-  localparam int unsigned DeficitW = COST_W + 2;
+  localparam int unsigned BaseQuantum = 4;
+  localparam int unsigned MaxLimit = NumParts * BaseQuantum + 2 * NumCores * MaxCost;
+  localparam int unsigned DeficitW = COST_W + $clog2(2 * NumCores + 1) + 1;  // deficit register
+  localparam int unsigned QuantumW = WEIGHT_W + 32;
+  localparam int unsigned CreditW = DeficitW + 4;  // deficit and pending charges without overflow
 
   // RESET AND FRAME
   logic started = 1'b0;  // formal only: the first cycle is in reset
@@ -168,7 +172,7 @@ module sched_formal
       .sub_end_valid_o  (sub_end_valid),
       .sub_end_o        (sub_end),
       .part_cfg_i       (part_cfg),
-      .base_quantum_i   (cost_t'(4)),
+      .base_quantum_i   (cost_t'(BaseQuantum)),
       .halt_i           (halt_i),
       .part_reset_i     (part_reset_i),
       .part_idle_o      (part_idle),
@@ -278,7 +282,10 @@ module sched_formal
   logic      [NumParts-1:0]               act_rr_candidates;
   logic      [         1:0]               rr_last;
   logic      [NumParts-1:0][DeficitW-1:0] deficit;
-  logic      [NumParts-1:0][DeficitW-1:0] quantum;
+  logic      [NumParts-1:0][QuantumW-1:0] quantum;
+  logic                                   replenish;
+  logic                                   refund_valid;
+  part_id_t                               refund_part;
   logic      [NumParts-1:0]               head_valid;
   job_t      [NumParts-1:0]               head;
   logic      [NumCores-1:0]               run_valid;
@@ -328,6 +335,9 @@ module sched_formal
   assign rr_last = dut.u_pick.rr_last_q;
   assign deficit = dut.u_deficit.deficit_q;
   assign quantum = dut.u_deficit.quantum_q;
+  assign replenish = dut.replenish;
+  assign refund_valid = dut.refund_valid;
+  assign refund_part = dut.refund_part;
   assign head_valid = dut.u_queue.head_valid_q;
   assign head = dut.u_queue.head_q;
   assign fresh = dut.u_pick.fresh_q;
@@ -388,6 +398,57 @@ module sched_formal
     end
   end
 
+  // CREDIT BOUND
+  // The charges still to be refunded are those of the plain jobs on the cores and of the CRT jobs
+  // in their records. Each quantum step sets the limit to the quantum plus these charges. A
+  // dispatch moves its charge from the deficit to the pending charges, and a refund gives back at
+  // most the charge it clears, so the deficit plus the pending charges never exceed the limit.
+  logic [NumParts-1:0][ CreditW-1:0] pending;
+  logic [NumParts-1:0][ CreditW-1:0] limit_q;
+  logic [NumParts-1:0]               stepped_q;  // a step without a refund of the partition
+  logic [NumParts-1:0][QuantumW-1:0] step_quantum_q;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      pending[part] = '0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (run_valid[core] && run_half[core] == HALF_NONE && 32'(run_part[core]) == part) begin
+          pending[part] += CreditW'(run_charge[core]);
+        end
+      end
+      for (int entry = 0; entry < NumCores; entry++) begin
+        if (record_valid[entry] && 32'(record_part[entry]) == part) begin
+          pending[part] += CreditW'(record_cost[entry]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+      stepped_q <= '0;
+      step_quantum_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        if (replenish) begin
+          limit_q[part] <= CreditW'(quantum[part]) + pending[part];
+        end
+        stepped_q[part] <= replenish && !(refund_valid && 32'(refund_part) == part);
+        step_quantum_q[part] <= quantum[part];
+      end
+    end
+  end
+
+  function automatic logic signed [CreditW-1:0] credit(logic [DeficitW-1:0] deficit,
+                                                       logic [CreditW-1:0] charges);
+    return CreditW'($signed(deficit)) + $signed(charges);
+  endfunction
+
+  function automatic logic at_most(logic [DeficitW-1:0] deficit, logic [QuantumW-1:0] quantum);
+    return $signed(deficit) <= $signed(DeficitW'(quantum));
+  endfunction
+
   // RING HELPERS
   // Written apart from the scheduler's own pick.
   function automatic int unsigned ring_distance(int unsigned from, int unsigned to);
@@ -413,7 +474,9 @@ module sched_formal
   for (genvar part = 0; part < NumParts; part++) begin : g_part
     always_comb begin
       if (rst_ni && started) begin
-        deficit_capped : assert ($signed(deficit[part]) <= $signed(quantum[part]));
+        credit_bound : assert (credit(deficit[part], pending[part]) <= $signed(limit_q[part]));
+        step_within_quantum :
+        assert (!stepped_q[part] || at_most(deficit[part], step_quantum_q[part]));
         deficit_bounded : assert ($signed(deficit[part]) >= -$signed(DeficitW'(MaxCost)));
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
         fresh_holds_nothing : assert (!fresh[part] || (!owns_core[part] && !owns_entry[part]));
@@ -457,6 +520,7 @@ module sched_formal
       second_half_run : cover (dispatch_valid != '0 && dispatch.half == HALF_SECOND);
       bound_reached : cover (wait_q[NumParts-1] == 4'(NumParts - 1));
       debt_reached : cover ($signed(deficit[0]) < 0);
+      quantum_exceeded : cover (!at_most(deficit[0], quantum[0]));
       sub_job_run : cover (sub_end_valid && !sub_end.aborted && sub_end.used != '0);
       fresh_pair_with_sub_job :
       cover (part_reset_i == '0 && $countones(fresh) >= 2 && (fresh & sub_valid) != '0);
@@ -466,7 +530,9 @@ module sched_formal
   // INVARIANTS
   // Not properties of their own. They hold the induction to the states that reset can reach.
   // The pass count of a waiting partition plus its ring distance from the last round-robin pick
-  // never exceeds the number of partitions.
+  // never exceeds the number of partitions. The ranges of the charges and of the credit limit
+  // are needed by the credit bound, because without them the induction starts from a deficit
+  // near the top of its register, which a refund wraps.
   for (genvar part = 0; part < NumParts; part++) begin : g_part_invariant
     always_comb begin
       if (rst_ni && started) begin
@@ -482,6 +548,7 @@ module sched_formal
         assert (!sub_valid[part] || sub_waiting[part].finish || kg_held_q[part] || draining[part]);
         head_allowed :
         assert (!head_valid[part] || (32'(head[part].part) == part && allowed(head[part])));
+        limit_in_range : assert (limit_q[part] <= CreditW'(MaxLimit));
       end
     end
   end
@@ -518,6 +585,7 @@ module sched_formal
                 || (record_valid[run_entry[core]]
                     && record_first[run_entry[core]] == LEG_RUNNING));
         half_known : assert (!run_valid[core] || run_half[core] != crt_half_e'(2'd3));
+        run_charge_in_range : assert (!run_valid[core] || run_charge[core] <= MaxCost);
         entry_in_range :
         assert (!(run_valid[core] && run_half[core] != HALF_NONE) || run_entry[core] < NumCores);
         second_leg_running :
@@ -531,6 +599,7 @@ module sched_formal
   for (genvar entry = 0; entry < NumCores; entry++) begin : g_record_invariant
     always_comb begin
       if (rst_ni && started) begin
+        record_cost_in_range : assert (!record_valid[entry] || record_cost[entry] <= MaxCost);
         record_used_in_budget :
         assert (!record_valid[entry] || record_used[entry] <= cost_t'(legs_done(
             record_first[entry], record_second[entry]
