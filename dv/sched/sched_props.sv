@@ -291,3 +291,88 @@ bind srg_sched srg_sched_proof_props #(
     .core_done_valid_i(core_done_valid_i),
     .core_done_i      (core_done_i)
 );
+
+// Credit bound of the scheduler's deficits, the twin of the proof's.
+module srg_sched_credit_props
+  import srg_pkg::*;
+  import srg_sched_pkg::*;
+#(
+    parameter srg_cfg_t CFG = SRG_DEFAULT_CFG,
+    localparam int unsigned DEFICIT_W = COST_W + $clog2(2 * CFG.num_cores + 1) + 1,
+    localparam int unsigned QUANTUM_W = WEIGHT_W + 32
+) (
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic [CFG.num_partitions-1:0][DEFICIT_W-1:0] deficit,    // signed
+    input logic [CFG.num_partitions-1:0][QUANTUM_W-1:0] quantum,
+    input logic                                         replenish,
+    input run_t [     CFG.num_cores-1:0]                run,
+    input crt_t [     CFG.num_cores-1:0]                record
+);
+
+  localparam int unsigned NumParts = CFG.num_partitions;
+  localparam int unsigned NumCores = CFG.num_cores;
+  localparam int unsigned CreditW = DEFICIT_W + 2;
+
+  // PENDING CHARGES
+  // Plain jobs on the cores and CRT jobs in their records are refunded later. Each quantum step
+  // sets the limit to the quantum plus their charges.
+  logic [NumParts-1:0][CreditW-1:0] pending;
+  logic [NumParts-1:0][CreditW-1:0] limit_q;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      pending[part] = '0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (run[core].valid && run[core].half == HALF_NONE && 32'(run[core].part) == part) begin
+          pending[part] += CreditW'(run[core].charge);
+        end
+      end
+      for (int entry = 0; entry < NumCores; entry++) begin
+        if (record[entry].valid && 32'(record[entry].job.part) == part) begin
+          pending[part] += CreditW'(record[entry].job.cost);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+    end else if (replenish) begin
+      for (int part = 0; part < NumParts; part++) begin
+        limit_q[part] <= CreditW'(quantum[part]) + pending[part];
+      end
+    end
+  end
+
+  // PROPERTIES
+  logic [NumParts-1:0] over_quantum;
+
+  for (genvar part = 0; part < NumParts; part++) begin : g_part
+    logic signed [CreditW-1:0] credit;
+
+    assign credit = CreditW'($signed(deficit[part])) + $signed(pending[part]);
+    assign over_quantum[part] = $signed(deficit[part]) > $signed(DEFICIT_W'(quantum[part]));
+
+    credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit <= $signed(limit_q[part]))
+    else $error("deficit and pending charges of partition %0d above its limit", part);
+  end
+
+  quantum_exceeded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) over_quantum != '0);
+
+endmodule
+
+bind srg_sched srg_sched_credit_props #(
+    .CFG(CFG)
+) u_credit_props (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .deficit  (u_deficit.deficit_q),
+    .quantum  (u_deficit.quantum_q),
+    .replenish(replenish),
+    .run      (run_q),
+    .record   (crt_q)
+);
