@@ -167,25 +167,31 @@ module srg_sched
   logic                       refund_valid;
   part_id_t                   refund_part;
   logic signed [ RefundW-1:0] refund;
+  logic                       refund_absorbed;
   logic                       replenish;
+  logic        [NumParts-1:0] drained;  // nothing queued, waiting or held
+  logic        [NumParts-1:0] step_capped;
   logic        [NumParts-1:0] nonneg;
 
   srg_sched_deficit #(
       .CFG(CFG)
   ) u_deficit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .part_cfg_i    (part_cfg_i),
-      .base_quantum_i(base_quantum_i),
-      .charge_valid_i(charge_valid),
-      .charge_part_i (charge_part),
-      .charge_i      (charge),
-      .refund_valid_i(refund_valid),
-      .refund_part_i (refund_part),
-      .refund_i      (refund),
-      .replenish_i   (replenish),
-      .nonneg_o      (nonneg),
-      .charge_total_o(charge_total_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .part_cfg_i       (part_cfg_i),
+      .base_quantum_i   (base_quantum_i),
+      .charge_valid_i   (charge_valid),
+      .charge_part_i    (charge_part),
+      .charge_i         (charge),
+      .refund_valid_i   (refund_valid),
+      .refund_part_i    (refund_part),
+      .refund_i         (refund),
+      .refund_absorbed_i(refund_absorbed),
+      .replenish_i      (replenish),
+      .idle_i           (drained),
+      .step_capped_o    (step_capped),
+      .nonneg_o         (nonneg),
+      .charge_total_o   (charge_total_o)
   );
 
   // CORE AVAILABILITY
@@ -342,6 +348,21 @@ module srg_sched
 
   assign arrive_idle = (queue_arrive_idle | sub_arrive) & ~holding;
 
+  // DRAINED PARTITIONS
+  // Taken from registers only, so the deficit's idle cap is off the pick's path. A dispatching
+  // partition still has its head in the queue.
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      drained[part] = !kg_active_i[part] && !queue_busy[part] && !sub_busy[part];
+      for (int core = 0; core < NumCores; core++) begin
+        drained[part] &= !(run_q[core].valid && 32'(run_q[core].part) == part);
+      end
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        drained[part] &= !(crt_q[entry].valid && 32'(crt_q[entry].job.part) == part);
+      end
+    end
+  end
+
   always_comb begin
     queue_pop = '0;
     queue_pop[act_part_q] = (go_head || go_reject) && !act_sub;
@@ -425,7 +446,9 @@ module srg_sched
       .finish_part_i     (finish_part),
       .finish_i          (finish_record),
       .finish_go_o       (finish_go),
+      .step_capped_i     (step_capped),
       .refund_valid_o    (refund_valid),
+      .refund_absorbed_o (refund_absorbed),
       .refund_part_o     (refund_part),
       .refund_o          (refund),
       .sub_report_valid_o(sub_report_valid),

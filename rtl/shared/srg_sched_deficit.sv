@@ -13,14 +13,18 @@ module srg_sched_deficit
     input cost_t                              base_quantum_i, // low 32 bits used
     // verilator lint_on UNUSEDSIGNAL
 
+    // charges, refunds and steps
     input logic                       charge_valid_i,
     input part_id_t                   charge_part_i,
     input cost_t                      charge_i,
     input logic                       refund_valid_i,
     input part_id_t                   refund_part_i,
-    input logic signed [REFUND_W-1:0] refund_i,        // charge minus cycles used
+    input logic signed [REFUND_W-1:0] refund_i,           // charge minus cycles used
+    input logic                       refund_absorbed_i,  // to the total only
     input logic                       replenish_i,
 
+    input  logic  [CFG.num_partitions-1:0] idle_i,         // nothing queued, waiting or held
+    output logic  [CFG.num_partitions-1:0] step_capped_o,  // step finds the deficit not negative
     output logic  [CFG.num_partitions-1:0] nonneg_o,
     output cost_t [CFG.num_partitions-1:0] charge_total_o
 );
@@ -31,10 +35,10 @@ module srg_sched_deficit
   localparam int unsigned QuantumW = WEIGHT_W + BaseW;
 
   // DEFICIT RANGE
-  // A deficit never falls below minus one largest cost. It never rises above a quantum plus the
-  // refunds of the jobs that were in flight at the last quantum step, and a partition has at most
-  // one plain job on each core and one CRT job in each hand-over entry. With a quantum below
-  // 2^40, the deficit stays below (2 * num_cores + 1) * 2^48, and one bit more holds the sign.
+  // A deficit never falls below minus one largest cost. It rises above its quantum only by the
+  // refunds of jobs that were in flight at a step that found it in debt, and a partition has at
+  // most one plain job on each core and one CRT job in each hand-over entry. With a quantum below
+  // 2^40, the deficit stays below (2 * num_cores + 1) * 2^48.
   localparam int unsigned RefundsPending = 2 * NumCores;
   localparam int unsigned DeficitW = COST_W + $clog2(RefundsPending + 1) + 1;
 
@@ -43,22 +47,39 @@ module srg_sched_deficit
   cost_t       [NumParts-1:0]               total_q;
 
   // QUANTA
-  // Registered so the multiplier is off the deficit update path. A weight change takes effect
-  // one cycle later.
+  // Registered so the multiplier is off the deficit update path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quantum_q <= '0;
     end else begin
       for (int part = 0; part < NumParts; part++) begin
-        quantum_q[part] <= QuantumW'(part_cfg_i[part].weight) * base_quantum_i[BaseW-1:0];
+        quantum_q[part] <= QuantumW'(part_cfg_i[part].weight)
+                           * QuantumW'(base_quantum_i[BaseW-1:0]);
+      end
+    end
+  end
+
+  // IDLE CAP
+  // The compare is registered to keep it off the update path. An idle partition has no charge or
+  // refund, so the deficit it compared is still its deficit a cycle later, or the quantum if a step
+  // came in between.
+  logic [NumParts-1:0] over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      over_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        over_q[part] <= idle_i[part] && deficit_q[part] > $signed(DeficitW'(quantum_q[part]));
       end
     end
   end
 
   // DEFICIT UPDATE
-  // A quantum step caps the deficit before the cycle's charge and refund are added, so neither is
-  // cut. The step tests only the sign: a deficit that is not negative becomes the quantum, and a
-  // debt gets the quantum added.
+  // A quantum step acts on the deficit before the cycle's charge and refund, so neither is cut. It
+  // tests only the sign: a deficit that is not negative becomes the quantum, and a debt gets the
+  // quantum added. An idle partition found above its quantum is set to it, so it banks no credit
+  // from the refunds of its last jobs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
@@ -75,13 +96,16 @@ module srg_sched_deficit
         logic        [DeficitW-1:0] carries;
 
         charged  = charge_valid_i && 32'(charge_part_i) == part;
-        refunded = refund_valid_i && 32'(refund_part_i) == part;
+        refunded = refund_valid_i && !refund_absorbed_i && 32'(refund_part_i) == part;
         deficit  = deficit_q[part];
         quantum  = $signed(DeficitW'(quantum_q[part]));
 
-        credit   = deficit;
-        if (replenish_i) begin
-          credit = deficit[DeficitW-1] ? deficit + quantum : quantum;
+        if (deficit[DeficitW-1]) begin
+          credit = replenish_i ? deficit + quantum : deficit;
+        end else if (replenish_i || (over_q[part] && idle_i[part])) begin
+          credit = quantum;
+        end else begin
+          credit = deficit;
         end
 
         // The charge and the refund are added through one carry-save level, because the pick's
@@ -93,7 +117,7 @@ module srg_sched_deficit
         deficit_q[part] <= (credit ^ debit ^ refund) + carries;
 
         case ({
-          charged, refunded
+          charged, refund_valid_i && 32'(refund_part_i) == part
         })
           2'b10:   total_q[part] <= total_q[part] + charge_i;
           2'b01:   total_q[part] <= total_q[part] - COST_W'(refund_i);
@@ -106,6 +130,7 @@ module srg_sched_deficit
 
   for (genvar part = 0; part < NumParts; part++) begin : g_out
     assign nonneg_o[part] = !deficit_q[part][DeficitW-1];
+    assign step_capped_o[part] = replenish_i && !deficit_q[part][DeficitW-1];
   end
 
   assign charge_total_o = total_q;
@@ -120,20 +145,29 @@ module srg_sched_deficit
     logic signed [DeficitW-1:0] quantum;
     logic                       refunded;
     logic                       stepped_q;  // a step without a refund of the partition
+    logic                       idle_q;
+    logic                       idle_twice_q;  // idle in both of the last two cycles
+    logic signed [DeficitW-1:0] quantum_twice_q;  // the quantum of the cycle before the last
     logic signed [DeficitW-1:0] step_quantum_q;
 
     assign deficit  = deficit_q[part];
     assign quantum  = $signed(DeficitW'(quantum_q[part]));
     assign refunded = refund_valid_i && 32'(refund_part_i) == part;
 
-    // The step is registered here, because $past of this net reads a stale value under Verilator.
+    // Registered here rather than taken by $past, which Verilator samples wrongly for this net.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stepped_q      <= 1'b0;
-        step_quantum_q <= '0;
+        stepped_q       <= 1'b0;
+        idle_q          <= 1'b0;
+        idle_twice_q    <= 1'b0;
+        quantum_twice_q <= '0;
+        step_quantum_q  <= '0;
       end else begin
-        stepped_q      <= replenish_i && !refunded;
-        step_quantum_q <= quantum;
+        stepped_q       <= replenish_i && !(refunded && !refund_absorbed_i);
+        idle_q          <= idle_i[part];
+        idle_twice_q    <= idle_q && idle_i[part];
+        quantum_twice_q <= step_quantum_q;
+        step_quantum_q  <= quantum;
       end
     end
 
@@ -141,6 +175,16 @@ module srg_sched_deficit
     step_within_quantum :
     assert property (@(posedge clk_i) disable iff (!rst_ni) stepped_q |-> deficit <= step_quantum_q)
     else $error("quantum step left partition %0d above its quantum", part);
+
+    idle_within_quantum :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     idle_twice_q && quantum_twice_q == step_quantum_q |-> deficit <= step_quantum_q)
+    else $error("idle partition %0d above its quantum", part);
+
+    idle_without_charges :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     idle_i[part] |-> !refunded && (!charge_valid_i || 32'(charge_part_i) != part))
+    else $error("idle partition %0d charged or refunded", part);
 
     deficit_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) deficit >= DebtLimit)

@@ -52,11 +52,13 @@ module srg_sched_done
     output logic                                      finish_go_o,
 
     // refunds and sub-job reports
-    output logic                       refund_valid_o,
-    output part_id_t                   refund_part_o,
-    output logic signed [REFUND_W-1:0] refund_o,
-    output logic                       sub_report_valid_o,
-    output sub_end_t                   sub_report_o,
+    input  logic        [CFG.num_partitions-1:0] step_capped_i,       // step finds no debt
+    output logic                                 refund_valid_o,
+    output logic                                 refund_absorbed_o,   // to the total only
+    output part_id_t                             refund_part_o,
+    output logic signed [          REFUND_W-1:0] refund_o,
+    output logic                                 sub_report_valid_o,
+    output sub_end_t                             sub_report_o,
 
     // job ends
     output logic     end_valid_o,
@@ -128,6 +130,29 @@ module srg_sched_done
   // Finish records take the end path when nothing else does.
   assign finish_go = end_free && !complete_go && !done_go && finish_waiting_i;
 
+  // ABSORBED REFUNDS
+  // A quantum step that finds the deficit not negative sets it to the quantum and so has already
+  // forgiven the charges of the partition's jobs in flight. Their refunds then go to the charge
+  // total and not to the deficit, as they would have been cut had the jobs been charged their use.
+  logic [  NumCores-1:0] run_absorbed_q;
+  logic [NumEntries-1:0] crt_absorbed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_absorbed_q <= '0;
+      crt_absorbed_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        run_absorbed_q[core] <= run_q[core].valid
+            && (run_absorbed_q[core] || step_capped_i[PartW'(run_q[core].part)]);
+      end
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        crt_absorbed_q[entry] <= crt_i[entry].valid
+            && (crt_absorbed_q[entry] || step_capped_i[PartW'(crt_i[entry].job.part)]);
+      end
+    end
+  end
+
   // REFUNDS
   // A plain job is refunded at its report, a CRT job when its record completes.
   always_comb begin
@@ -136,14 +161,17 @@ module srg_sched_done
     // verilator lint_on UNUSEDSIGNAL
     record = crt_i[complete_entry];
     refund_valid_o = 1'b0;
+    refund_absorbed_o = 1'b0;
     refund_part_o = '0;
     refund_o = '0;
     if (complete_go) begin
       refund_valid_o = 1'b1;
+      refund_absorbed_o = crt_absorbed_q[complete_entry] || step_capped_i[PartW'(record.job.part)];
       refund_part_o = record.job.part;
       refund_o = $signed({2'b00, record.job.cost}) - $signed({2'b00, record.used});
     end else if (done_go && done_run.half == HALF_NONE) begin
       refund_valid_o = 1'b1;
+      refund_absorbed_o = run_absorbed_q[done_core] || step_capped_i[PartW'(done_run.part)];
       refund_part_o = done_run.part;
       refund_o = $signed({2'b00, done_run.charge}) - $signed({2'b00, done_report.used});
     end
