@@ -46,9 +46,11 @@ Target                   Checks
                          each other, at five frame alignments and six offsets, with the first
                          round of a generation from idle (``test_light_generation``), and behind
                          a queue job handed over from 5 cycles before to 5 cycles after its
-                         partition's round is dispatched (``test_light_same_cycle``), and alone,
-                         as a known failure, fairness with the weight-8 partition's jobs staged
-                         one at a time (``test_fair_staged``, ``make test-sched-fair-staged``)
+                         partition's round is dispatched (``test_light_same_cycle``), fairness
+                         with the weight-8 partition's jobs all short public ones, whose refunds
+                         are never cut (``test_fair_public``), and alone, as a known failure,
+                         fairness with the weight-8 partition's jobs staged one at a time
+                         (``test_fair_staged``, ``make test-sched-fair-staged``)
 ``test-guard``           guard alone: slots, release order, hand-over entries, alarm causes
 ``test-keygen``          RSA-512, P-256, X25519, two partitions, reset and entropy failure in
                          mid-generation, slots not owned, e = 3 and 65537, p at the bottom of its

@@ -662,10 +662,10 @@ module tb_sched;
     return value;
   endfunction
 
-  // Returns the job id used. The lengths follow the cost: exact for private jobs, and up to a
-  // quarter less for public ones.
+  // Returns the job id used. The lengths follow the cost: exact for private jobs, and for public
+  // ones the given length or, by default, up to a quarter less than the cost.
   task automatic submit(int part, opcode_e opcode, int unsigned cost, logic is_public = 1'b0,
-                        int key = 0, output int id);
+                        int key = 0, output int id, input int unsigned length = 0);
     job_t value;
     id = int'(next_id[part]);
     while (job_state[part][id] == JOB_WAITING) begin
@@ -679,7 +679,13 @@ module tb_sched;
       job_length[part][id][0] = cost / 2;
       job_length[part][id][1] = cost - cost / 2;
     end else begin
-      job_length[part][id][0] = is_public ? cost - $urandom_range(cost / 4) : cost;
+      if (!is_public) begin
+        job_length[part][id][0] = cost;
+      end else if (length != 0) begin
+        job_length[part][id][0] = length;
+      end else begin
+        job_length[part][id][0] = cost - $urandom_range(cost / 4);
+      end
       job_length[part][id][1] = 0;
     end
     job_fault[part][id][0] = ST_OK;
@@ -1183,6 +1189,7 @@ module tb_sched;
     if (only == "" || only == "light_load") test_light_load();
     if (only == "" || only == "light_staged") test_light_staged();
     if (only == "" || only == "fairness") test_fairness();
+    if (only == "" || only == "fair_public") test_fair_public();
     if (only == "" || only == "subjobs") test_subjobs();
     if (only == "" || only == "light_generation") test_light_generation();
     if (only == "" || only == "light_same_cycle") test_light_same_cycle();

@@ -464,6 +464,80 @@ task automatic test_fair_staged();
   finish_test("fair_staged", errors_at_start);
 endtask
 
+// FAIRNESS WITH REFUNDS
+// As in the fairness test, but the weight-8 partition sends only short public jobs, charged 5,100
+// to 6,300 cycles and running 2,240 cycles less, and the others send private jobs. Its refunds
+// often arrive while its deficit is close to its quantum, and none of them may be cut.
+task automatic test_fair_public();
+  int errors_at_start = errors;
+  int id;
+  int unsigned weights[4] = '{1, 2, 4, 8};
+  int public_part = 3;
+  int unsigned saving = 2240;
+  longint unsigned start_held[4];
+  longint unsigned total;
+  longint unsigned run_cycles = 1_000_000;
+  longint unsigned warmup = 50_000;
+  longint unsigned stop_at;
+  logic measuring = 1'b0;
+  reset_all();
+  base_quantum <= cost_t'(1000);
+  for (int part = 0; part < 4; part++) begin
+    part_cfg[part] <= '{weight: 8'(weights[part]), quota: 4'd8};
+  end
+  @(posedge clk);
+  stop_at = cycle + warmup + run_cycles;
+  while (cycle < stop_at) begin
+    logic submitted = 1'b0;
+    if (!measuring && cycle >= stop_at - run_cycles) begin
+      measuring = 1'b1;
+      for (int part = 0; part < 4; part++) begin
+        start_held[part] = held[part];
+      end
+    end
+    for (int part = 0; part < 4 && !submitted; part++) begin
+      if (outstanding[part] < 7) begin
+        if (part == public_part) begin
+          int unsigned cost;
+          cost = 5100 + $urandom_range(1200);
+          submit(part, OP_RSA_MODEXP, cost, 1'b1, 0, id, cost - saving);
+        end else if ($urandom_range(3) == 0) begin
+          submit(part, OP_RSA_CRT_SIGN, 4000 + $urandom_range(4000), 1'b0,
+                 part * 16 + next_id[part], id);
+        end else begin
+          submit(part, OP_RSA_MODEXP, 2000 + $urandom_range(6000), 1'b0, 0, id);
+        end
+        submitted = 1'b1;
+      end
+    end
+    if (!submitted) begin
+      @(posedge clk);
+    end
+  end
+
+  total = 0;
+  for (int part = 0; part < 4; part++) begin
+    total += held[part] - start_held[part];
+  end
+  for (int part = 0; part < 4; part++) begin
+    real share;
+    real expected;
+    share = real'(held[part] - start_held[part]) / real'(total);
+    expected = real'(weights[part]) / 15.0;
+    $display("tb_sched: fair_public partition %0d weight %0d share %0.4f expected %0.4f (%0.2f%%)",
+             part, weights[part], share, expected, 100.0 * (share - expected) / expected);
+    if (share < expected * 0.95 || share > expected * 1.05) begin
+      fail($sformatf("partition %0d share %0.4f outside 5%% of %0.4f", part, share, expected));
+    end
+  end
+  if (total < longint'(NC) * run_cycles * 95 / 100) begin
+    fail($sformatf("cores busy %0d of %0d core-cycles", total, longint'(NC) * run_cycles));
+  end
+  wait_idle(400_000);
+  check_charges("fair_public");
+  finish_test("fair_public", errors_at_start);
+endtask
+
 // LIGHT JOB BESIDE A KEY GENERATION
 // Partition 2 generates beside partition 0's long jobs and before light partition 3 in ring
 // order. Round lengths of 3,000 to 3,004 cycles end the rounds on every frame phase. Then a
