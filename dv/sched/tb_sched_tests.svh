@@ -665,3 +665,154 @@ task automatic test_subjobs();
   check_charges("subjobs");
   finish_test("subjobs", errors_at_start);
 endtask
+
+// IDLE PARTITION AFTER A REFUND
+// Partition 1 runs one public job charged 60,000 that uses 30,000 cycles, while partition 0's
+// backlog brings quantum steps that repay the charge before the job ends. Partition 0 then drains,
+// so no step follows the refund. An idle partition must hold no more than its quantum, and once
+// partition 1 and then partitions 0 and 2 are backlogged again, partition 1 must not take more
+// than its turns.
+task automatic test_idle_bank();
+  int errors_at_start = errors;
+  int id;
+  int big_id;
+  int mark;
+  int ones = 0;
+  int run = 0;
+  int longest = 0;
+  longint signed deficit_after;
+  longint signed deficit_later;
+  longint signed quantum;
+  reset_all();
+  repeat (5) @(posedge clk);
+  submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+  submit(1, OP_RSA_MODEXP, 60000, 1'b1, 0, big_id);
+  job_length[1][big_id][0] = 30000;
+  wait_dispatches(1, big_id, 1);
+  while (cycle < job_start_at[1][big_id] + 20000) begin
+    if (outstanding[0] < 5) begin
+      submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+    end else begin
+      @(posedge clk);
+    end
+  end
+  wait_idle();
+  deficit_after = $signed(u_sched.u_deficit.deficit_q[1]);
+  quantum = longint'(u_sched.u_deficit.quantum_q[1]);
+  repeat (20000) @(posedge clk);
+  deficit_later = $signed(u_sched.u_deficit.deficit_q[1]);
+  $display("tb_sched: idle_bank partition 1 deficit %0d after its refund, %0d after 20,000 idle cycles, quantum %0d",
+           deficit_after, deficit_later, quantum);
+  if (deficit_later > quantum) begin
+    fail($sformatf("idle partition 1 holds %0d, above its quantum %0d", deficit_later, quantum));
+  end
+
+  mark = dispatch_order.size();
+  for (int count = 0; count < 5; count++) begin
+    submit(1, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+  end
+  for (int part = 0; part < 3; part++) begin
+    $display("tb_sched: idle_bank partition %0d deficit %0d before the backlog", part,
+             $signed(u_sched.u_deficit.deficit_q[part]));
+  end
+  while (dispatch_order.size() < mark + 30) begin
+    logic submitted = 1'b0;
+    for (int part = 0; part < 3 && !submitted; part++) begin
+      if (outstanding[part] < 5) begin
+        submit(part, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+        submitted = 1'b1;
+      end
+    end
+    if (!submitted) begin
+      @(posedge clk);
+    end
+  end
+  for (int index = mark; index < mark + 30; index++) begin
+    if (dispatch_order[index] / 100 == 1) begin
+      ones++;
+      run++;
+      if (run > longest) longest = run;
+    end else begin
+      run = 0;
+    end
+  end
+  $display("tb_sched: idle_bank order %p", dispatch_order[mark:mark+29]);
+  $display("tb_sched: idle_bank partition 1 took %0d of the first 30 dispatches, %0d in a row",
+           ones, longest);
+  if (ones > 12) begin
+    fail($sformatf("partition 1 took %0d of 30 dispatches beside two equal partitions", ones));
+  end
+  wait_idle();
+  check_charges("idle_bank");
+  finish_test("idle_bank", errors_at_start);
+endtask
+
+// REFUND OF A JOB THAT QUANTUM STEPS REPAID
+// As idle_bank, but partition 1 queues short jobs 1,000 cycles before its long job ends, so it is
+// backlogged when the refund comes. Partitions 0 and 2 are backlogged after the refund.
+task automatic test_refund_burst();
+  int errors_at_start = errors;
+  int id;
+  int big_id;
+  int mark;
+  int ones = 0;
+  int run = 0;
+  int longest = 0;
+  reset_all();
+  repeat (5) @(posedge clk);
+  submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+  submit(1, OP_RSA_MODEXP, 60000, 1'b1, 0, big_id);
+  job_length[1][big_id][0] = 30000;
+  wait_dispatches(1, big_id, 1);
+  while (cycle < job_start_at[1][big_id] + 20000) begin
+    if (outstanding[0] < 5) begin
+      submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+    end else begin
+      @(posedge clk);
+    end
+  end
+  while (cycle < job_start_at[1][big_id] + 29000) @(posedge clk);
+  $display("tb_sched: refund_burst partition 1 deficit %0d before its short jobs",
+           $signed(u_sched.u_deficit.deficit_q[1]));
+  mark = dispatch_order.size();
+  while (job_state[1][big_id] != JOB_DONE || cycle < job_start_at[1][big_id] + 30100) begin
+    if (outstanding[1] < 5) begin
+      submit(1, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+    end else begin
+      @(posedge clk);
+    end
+  end
+  $display("tb_sched: refund_burst partition 1 deficit %0d after the refund",
+           $signed(u_sched.u_deficit.deficit_q[1]));
+  mark = dispatch_order.size();
+  while (dispatch_order.size() < mark + 30) begin
+    logic submitted = 1'b0;
+    for (int part = 0; part < 3 && !submitted; part++) begin
+      if (outstanding[part] < 5) begin
+        submit(part, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+        submitted = 1'b1;
+      end
+    end
+    if (!submitted) begin
+      @(posedge clk);
+    end
+  end
+  for (int index = mark; index < mark + 30; index++) begin
+    if (dispatch_order[index] / 100 == 1) begin
+      ones++;
+      run++;
+      if (run > longest) longest = run;
+    end else begin
+      run = 0;
+    end
+  end
+  $display("tb_sched: refund_burst order %p", dispatch_order[mark:mark+29]);
+  $display("tb_sched: refund_burst partition 1 took %0d of the first 30 dispatches, %0d in a row",
+           ones, longest);
+  if (ones > 12) begin
+    fail($sformatf("partition 1 took %0d of 30 dispatches beside two equal partitions", ones));
+  end
+  wait_idle();
+  check_charges("refund_burst");
+  finish_test("refund_burst", errors_at_start);
+endtask
