@@ -20,7 +20,7 @@ test-sched: test-sched-one-core verilator-sched
 test-sched-sim: test-sched-default test-sched-one-core
 
 test-sched-default:
-	@$(call sched_sim,dv/sched/sched.f,sim,14)
+	@$(call sched_sim,dv/sched/sched.f,sim,16)
 
 test-sched-one-core:
 	@$(call sched_sim,dv/sched/sched_one_core.f,sim_one_core,4)
@@ -38,12 +38,3 @@ TESTS += $(SCHED_KNOWN_FAILING)
 test-sched-fair-staged:
 	@$(call sched_sim,dv/sched/sched.f,fair_staged,1,+test=fair_staged)
 
-# An idle partition's deficit after the refund of a job that was in flight at quantum steps.
-.PHONY: test-sched-idle-bank
-test-sched-idle-bank:
-	@$(call sched_sim,dv/sched/sched.f,idle_bank,1,+test=idle_bank)
-
-# A refund of a job that quantum steps repaid, taken while its partition is backlogged.
-.PHONY: test-sched-refund-burst
-test-sched-refund-burst:
-	@$(call sched_sim,dv/sched/sched.f,refund_burst,1,+test=refund_burst)

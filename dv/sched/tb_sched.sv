@@ -1193,9 +1193,9 @@ module tb_sched;
     if (only == "" || only == "subjobs") test_subjobs();
     if (only == "" || only == "light_generation") test_light_generation();
     if (only == "" || only == "light_same_cycle") test_light_same_cycle();
+    if (only == "" || only == "idle_bank") test_idle_bank();
+    if (only == "" || only == "refund_burst") test_refund_burst();
     if (only == "fair_staged") test_fair_staged();
-    if (only == "idle_bank") test_idle_bank();
-    if (only == "refund_burst") test_refund_burst();
 `endif
     if (errors == 0) begin
       $display("sched: %0d passed, 0 failed", tests_passed);
