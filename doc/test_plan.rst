@@ -448,6 +448,19 @@ the six other jobs of its cycle several times over:
 Every record and result is checked against the model, an ECC result as soon as its record is in.
 The target runs all three tests and fails if any of them fails.
 
+``perf-fair-public`` keeps partitions 0 to 3 backlogged at weights 1, 2, 4 and 8 with 512-bit
+``RSA_MODEXP`` jobs alone, each on a random odd modulus of full length and a random exponent with
+its top bit set. Partition 3 runs exponents of 2 to 11 bits, charged 5,099 to 6,331 cycles at
+dispatch and refunded at least 2,239 of them. Partitions 0 to 2 take 2 to 41 bits for 70% of
+their jobs and 60 to 159 bits for the others. Read data starts 2 to 12 cycles after its address
+is taken. The run fails when a ring holds fewer than five rung descriptors unfetched, or a record
+waits more than 100 cycles to be consumed, and also when a charge of partition 3 leaves the range
+above.
+
+The shares are taken from ``BUSY`` read at cycles 100,000 and 3,100,000, and each must be within
+5% of its weight's share. The rise of each ``BUSY`` over the window must match the cycles the
+cores held within four cycles a core.
+
 Formal proofs
 -------------
 
@@ -953,6 +966,7 @@ Target outside CI             Runs
 ``perf-sign``, ``perf-fair``  535 s and 368 s of wall time at commit b11b3a0, on a machine shared
                               with the other release runs (the README's release runs)
 ``perf-fair-private``         ``fair_private_*`` on the default build, 5 to 12 minutes of processor time each
+``perf-fair-public``          ``fair_public`` on the default build
 ``formal-qmgr-completion``    the stage bounds of the queue manager
 ``equiv-keystore-split``      the key store proved equal to its single-module form
 ``mutant-proof-M036``         run by ``make mutants`` when its row survives

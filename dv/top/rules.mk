@@ -135,6 +135,12 @@ perf-fair: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 perf-flood: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
 	@$(call top_perf,flood,flood)
 
+# Fairness at perf-fair's weights with 512-bit exponentiations alone, the shortest of them on
+# partition 3, the shares read from BUSY (Test plan, section Performance runs).
+.PHONY: perf-fair-public
+perf-fair-public: $(TOP_TLM_LIB).so $(TOP_PERF_FIXTURES) $(TOP_SOURCES)
+	@$(call top_perf,fair_public,perf-fair-public)
+
 # Fairness with private jobs in perf-fair's mix, one kind in each test: RSA-2048 signatures,
 # P-256 signatures and private 512-bit Miller-Rabin rounds. Every test runs to its end, and the
 # target fails if any of them fails.

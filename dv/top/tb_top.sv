@@ -299,6 +299,7 @@ module tb_top;
   `include "tb_top_review_gaps.svh"
   `include "tb_top_verify_fault.svh"
   `include "tb_top_fair_private.svh"
+  `include "tb_top_fair_public.svh"
   `include "tb_top_light_generation.svh"
 `endif
 
@@ -544,6 +545,10 @@ module tb_top;
       "fair_private_rounds":
       fork
         test_fair_private(PRIVATE_ROUND, "fair-private-rounds");
+      join
+      "fair_public":
+      fork
+        test_fair_public("perf-fair-public");
       join
       "keygen_smoke":
       fork

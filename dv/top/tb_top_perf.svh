@@ -117,19 +117,24 @@
   endtask
 
   function automatic bit shares_within(int parts[$], int weights[$], string name);
+    return cycles_within(parts, weights, share_cycles, name);
+  endfunction
+
+  function automatic bit cycles_within(int parts[$], int weights[$], longint cycles[NP],
+                                       string name);
     longint sum = 0;
     int weight_sum = 0;
     bit ok = 1'b1;
     foreach (parts[i]) begin
-      sum += share_cycles[parts[i]];
+      sum += cycles[parts[i]];
       weight_sum += weights[i];
     end
     foreach (parts[i]) begin
-      real share = real'(share_cycles[parts[i]]) / real'(sum);
+      real share = real'(cycles[parts[i]]) / real'(sum);
       real target = real'(weights[i]) / real'(weight_sum);
       real error = (share - target) / target;
       $display("%s: partition %0d weight %0d: %0d core-cycles, share %0.4f of %0.4f (%0.2f%%)",
-               name, parts[i], weights[i], share_cycles[parts[i]], share, target, 100.0 * error);
+               name, parts[i], weights[i], cycles[parts[i]], share, target, 100.0 * error);
       if (error > 0.05 || error < -0.05) ok = 1'b0;
     end
     return ok;
