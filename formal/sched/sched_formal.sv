@@ -284,6 +284,7 @@ module sched_formal
   logic      [NumParts-1:0][DeficitW-1:0] deficit;
   logic      [NumParts-1:0][QuantumW-1:0] quantum;
   logic                                   replenish;
+  logic      [NumParts-1:0]               drained;
   logic                                   refund_valid;
   part_id_t                               refund_part;
   logic      [NumParts-1:0]               head_valid;
@@ -338,6 +339,7 @@ module sched_formal
   assign replenish = dut.replenish;
   assign refund_valid = dut.refund_valid;
   assign refund_part = dut.refund_part;
+  assign drained = dut.drained;
   assign head_valid = dut.u_queue.head_valid_q;
   assign head = dut.u_queue.head_q;
   assign fresh = dut.u_pick.fresh_q;
@@ -406,6 +408,8 @@ module sched_formal
   logic [NumParts-1:0][ CreditW-1:0] pending;
   logic [NumParts-1:0][ CreditW-1:0] limit_q;
   logic [NumParts-1:0]               stepped_q;  // a step without a refund of the partition
+  logic [NumParts-1:0]               drained_q;
+  logic [NumParts-1:0]               drained_twice_q;  // drained in both of the last two cycles
   logic [NumParts-1:0][QuantumW-1:0] step_quantum_q;
 
   always_comb begin
@@ -428,6 +432,8 @@ module sched_formal
     if (!rst_ni) begin
       limit_q <= '0;
       stepped_q <= '0;
+      drained_q <= '0;
+      drained_twice_q <= '0;
       step_quantum_q <= '0;
     end else begin
       for (int part = 0; part < NumParts; part++) begin
@@ -435,6 +441,8 @@ module sched_formal
           limit_q[part] <= CreditW'(quantum[part]) + pending[part];
         end
         stepped_q[part] <= replenish && !(refund_valid && 32'(refund_part) == part);
+        drained_q[part] <= drained[part];
+        drained_twice_q[part] <= drained_q[part] && drained[part];
         step_quantum_q[part] <= quantum[part];
       end
     end
@@ -477,6 +485,8 @@ module sched_formal
         credit_bound : assert (credit(deficit[part], pending[part]) <= $signed(limit_q[part]));
         step_within_quantum :
         assert (!stepped_q[part] || at_most(deficit[part], step_quantum_q[part]));
+        drained_within_quantum :
+        assert (!drained_twice_q[part] || at_most(deficit[part], step_quantum_q[part]));
         deficit_bounded : assert ($signed(deficit[part]) >= -$signed(DeficitW'(MaxCost)));
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
         fresh_holds_nothing : assert (!fresh[part] || (!owns_core[part] && !owns_entry[part]));
