@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L26. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L28. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the make target and test or run that
 covers it. Every target named is part of ``make test`` or ``make formal`` in CI unless the row says
@@ -71,7 +71,8 @@ it runs outside CI, in which case the long target is named.
    * - 7
      - A weight-1 partition that went idle in debt waits about 800k cycles for its next job.
      - serious
-     - Replenishment credits idle partitions too, capped at one quantum.
+     - Every quantum step credits idle partitions too, and sets a deficit that is not negative to
+       one quantum.
      - ``test-sched`` (``test_light_load``: the light-load bound after a large job)
    * - 8
      - Verify-after-sign time follows e, so private operations of one size differ by up to 8,205
@@ -591,6 +592,34 @@ it runs outside CI, in which case the long target is named.
      - Open. No fix is in the design. ``perf-fair``, whose partitions keep their rings full
        through the queue manager, meets 5% at weights 1, 2, 4 and 8.
      - ``test-sched-fair-staged``, a known failure in ``make test``
+   * - L27
+     - The deficit was capped at one quantum after every update, refunds included. A partition
+       took its quantum at a step while its public jobs ran, so their refunds arrived at the cap
+       and were cut. On the default build a partition of weight 8 whose ring held only 512-bit
+       public exponentiations (charged 5,099 to 6,331 cycles, refunded at least 2,239) took
+       0.501 of the core cycles against its share of 0.533 over 3 million cycles, and the others
+       7% more than theirs. Moving the cap to the step alone let a partition that a step had set
+       to its quantum keep the refunds of its jobs in flight as well, so one public job charged
+       60,000 cycles and using 30,000 left its idle partition 31,000 above a quantum of 1,000.
+     - serious
+     - A step acts on the deficit before the charge and refund of its cycle, and neither is cut.
+       A step that finds the deficit not negative marks the partition's jobs in flight, whose
+       refunds then go to ``CHARGED`` only. A partition that holds nothing is set down to its
+       quantum. The deficit register holds a quantum plus the refunds of one job per core and per
+       hand-over entry.
+     - ``test-sched`` (``test_fair_public``, ``test_idle_bank``, ``test_refund_burst``, and
+       ``credit_bound`` checked on every cycle); ``formal-sched`` (``credit_bound``,
+       ``step_within_quantum``, ``drained_within_quantum``, by induction). Outside CI, ``make
+       perf-fair-public`` runs the top-level case over 3 million cycles.
+   * - L28
+     - The refunds of jobs in flight at a step that found their partition in debt are added to
+       the deficit whole. Charging by use would cut what exceeds the debt when the partition had
+       no job at the head of its queue at that step, so such a partition keeps up to those refunds
+       above what it is owed until it drains.
+     - moderate
+     - Open. No fix is in the design. A backlogged partition is owed these refunds in full, and
+       ``perf-fair-public`` and ``perf-fair`` meet 5%.
+     - ``perf-fair-public``, ``perf-fair`` (outside CI)
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``

@@ -977,13 +977,16 @@ Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` t
 #. round robin from the partition after the last one served, the first backlogged partition with a
    non-negative deficit.
 
-When no backlogged partition has a non-negative deficit, every partition, idle or not, gets its
-quantum added in one step, and the deficit is capped at one quantum. The pick is made on frame
-phase 4 and a quantum step on phases 2 to 4, so a debt of several quanta is repaid at up to three
-steps a frame. The round-robin pointer moves only on round-robin dispatches. An idle partition
+When no backlogged partition has a non-negative deficit, every partition, idle or not, takes a
+quantum step. A deficit that is not negative is set to the quantum, and a negative one gets the
+quantum added. The pick is made on frame phase 4 and a quantum step on phases 2 to 4, so a debt of
+several quanta is repaid at up to three steps a frame. The round-robin pointer moves only on
+round-robin dispatches. A partition that holds no queued job, waiting sub-job, core, CRT hand-over
+entry or key generation is brought down to its quantum if it is above it. An idle partition
 therefore banks no credit, while a debt left by its last job is repaid at its weighted rate. A
-partition whose alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other
-partitions are not affected.
+deficit above a lowered quantum is kept until the partition's next step or until it is idle. A
+partition reset leaves the deficit as it is. A partition whose alarm cause is set stops being
+served while ``CTRL.HALT_ON_ALARM`` is set. Other partitions are not affected.
 
 A partition becomes newly backlogged when a job or a key-generation sub-job reaches its empty queue
 while the partition holds none of the following:
@@ -1041,7 +1044,17 @@ halves, ``RSA_IMPORT``, ``ECDSA_SIGN``, ``ECDH``, ``X25519``, ``ECC_IMPORT``) is
 depends only on the operation and its size or curve. Public operations (``RSA_MODEXP``,
 ``RSA_MR_ROUND``, ``ECDSA_VERIFY``) are charged an upper bound, and the unused part is refunded
 when they complete. A job that ends early (message out
-of range, partition reset) is refunded likewise. The ``charged`` field of the completion record is
+of range, partition reset) is refunded likewise.
+
+A quantum step acts on the deficit before the charge and refund of its cycle, and neither is ever
+cut. A refund is added to the deficit whole, except for a job that was in flight at a step that
+found its partition's deficit not negative. That step set the deficit to the quantum, which is
+what the deficit would have been had the job been charged its use, so the job's refund goes to
+``CHARGED`` alone. A deficit therefore exceeds its quantum only by the refunds of jobs that were in
+flight at a step that found the partition in debt, and never falls below minus the largest cost of
+one job.
+
+The ``charged`` field of the completion record is
 the number of cycles the job held cores, which for RSA-CRT is the sum of both halves and for a key
 generation the sum of its sub-jobs. Every cycle a
 core holds a job, from its dispatch cycle to the cycle it reports the end of its scrub, is charged

@@ -48,7 +48,10 @@ Target                   Checks
                          a queue job handed over from 5 cycles before to 5 cycles after its
                          partition's round is dispatched (``test_light_same_cycle``), fairness
                          with the weight-8 partition's jobs all short public ones, whose refunds
-                         are never cut (``test_fair_public``), and alone, as a known failure,
+                         are never cut (``test_fair_public``), the deficit of a partition whose
+                         public job ran through quantum steps that found it in credit, once it is
+                         idle (``test_idle_bank``) and with short jobs queued behind it
+                         (``test_refund_burst``), and alone, as a known failure,
                          fairness with the weight-8 partition's jobs staged one at a time
                          (``test_fair_staged``, ``make test-sched-fair-staged``)
 ``test-guard``           guard alone: slots, release order, hand-over entries, alarm causes
@@ -414,6 +417,11 @@ The runs use the default build and count simulated cycles at 96 MHz.
   Each share must be within 5% of its weight's share. A fifth partition of weight 4 submits one
   RSA-512 exponentiation at a time, 20,000 to 60,000 idle cycles apart, and each must be
   dispatched within 200 cycles of the end of the first core to free after it was ready on chip.
+- ``perf-fair-public`` keeps partitions 0 to 3 backlogged at weights 1, 2, 4 and 8 with 512-bit
+  exponentiations only. Partition 3's are public with exponents of 2 to 11 bits, so each is
+  charged 5,099 to 6,331 cycles and refunded at least 2,239. The others' exponents have 2 to 41
+  bits (70% of jobs) or 60 to 159. The shares are taken from ``BUSY`` over 3 million cycles from
+  cycle 100,000 and must be within 5% of the weights' shares.
 - ``perf-flood`` runs 48 jobs of the mix alone and beside a partition of equal weight that keeps
   the engine backlogged. The victim's records and results must be identical in both runs, and its
   share beside the flood within 5% of one half.
@@ -490,14 +498,17 @@ Task                 Size                                                  Metho
 ``keystore`` claim   as ``own``, 2 partitions                              k-induction, depth 4
 ===================  ====================================================  =========================
 
-- ``sched`` prove: deficits stay between minus one largest cost and the quantum. Round robin
+- ``sched`` prove: a deficit never falls below minus one largest cost, a deficit plus the charges
+  of its partition's jobs in flight never exceeds the quantum plus those charges at the last
+  step (``credit_bound``), and a step with no refund of the partition, or two cycles with the
+  partition holding nothing, leave the deficit at most the quantum. Round robin
   passes a waiting partition at most twice and picks the first candidate after its last pick.
   Dispatch is on phase 0, one a cycle, and never puts a second half on its first half's core. A
   generation request goes from its queue head to its partition's free context by the hand-over
   alone (``request_handed_once``), never to a core, its sub-jobs are dispatched only while it is
   held, and every dispatch charges the job's cost (``charged_at_dispatch``).
-- ``sched`` cover: a debt, a request handed over, its sub-job on a core, a second half, a
-  partition passed over twice.
+- ``sched`` cover: a debt, a deficit above its quantum, a request handed over, its sub-job on a
+  core, a second half, a partition passed over twice.
 - ``qmgr`` local: ``SQ_HEAD`` steps by one, no completion follows a reset, AXI addresses are held
   until ready, read bursts are at most 16 beats and stay inside a 4 KiB page.
 - ``qmgr`` once: a completion finds its entry accepted and not completed
