@@ -417,11 +417,6 @@ The runs use the default build and count simulated cycles at 96 MHz.
   Each share must be within 5% of its weight's share. A fifth partition of weight 4 submits one
   RSA-512 exponentiation at a time, 20,000 to 60,000 idle cycles apart, and each must be
   dispatched within 200 cycles of the end of the first core to free after it was ready on chip.
-- ``perf-fair-public`` keeps partitions 0 to 3 backlogged at weights 1, 2, 4 and 8 with 512-bit
-  exponentiations only. Partition 3's are public with exponents of 2 to 11 bits, so each is
-  charged 5,099 to 6,331 cycles and refunded at least 2,239. The others' exponents have 2 to 41
-  bits (70% of jobs) or 60 to 159. The shares are taken from ``BUSY`` over 3 million cycles from
-  cycle 100,000 and must be within 5% of the weights' shares.
 - ``perf-flood`` runs 48 jobs of the mix alone and beside a partition of equal weight that keeps
   the engine backlogged. The victim's records and results must be identical in both runs, and its
   share beside the flood within 5% of one half.
