@@ -60,17 +60,21 @@ module srg_sched_deficit
   end
 
   // IDLE CAP
-  // The compare is registered to keep it off the update path. An idle partition has no charge or
-  // refund, so the deficit it compared is still its deficit a cycle later, or the quantum if a step
-  // came in between.
-  logic [NumParts-1:0] over_q;
+  // The compare and the quantum it used are registered, to keep the compare off the update path
+  // and to let the cap only ever lower a deficit. A partition that holds nothing in one cycle can
+  // have no charge or refund in that cycle or the next, so the deficit it compared is the one the
+  // cap replaces, unless a step came in between.
+  logic [NumParts-1:0]               over_q;
+  logic [NumParts-1:0][QuantumW-1:0] cap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       over_q <= '0;
+      cap_q  <= '0;
     end else begin
       for (int part = 0; part < NumParts; part++) begin
-        over_q[part] <= idle_i[part] && deficit_q[part] > $signed(DeficitW'(quantum_q[part]));
+        over_q[part] <= idle_i[part] && $signed(deficit_q[part]) > $signed(DeficitW'(quantum_q[part]));
+        cap_q[part]  <= quantum_q[part];
       end
     end
   end
@@ -102,8 +106,10 @@ module srg_sched_deficit
 
         if (deficit[DeficitW-1]) begin
           credit = replenish_i ? deficit + quantum : deficit;
-        end else if (replenish_i || (over_q[part] && idle_i[part])) begin
+        end else if (replenish_i) begin
           credit = quantum;
+        end else if (over_q[part]) begin
+          credit = DeficitW'(cap_q[part]);
         end else begin
           credit = deficit;
         end
@@ -146,8 +152,10 @@ module srg_sched_deficit
     logic                       refunded;
     logic                       stepped_q;  // a step without a refund of the partition
     logic                       idle_q;
-    logic                       idle_twice_q;  // idle in both of the last two cycles
-    logic signed [DeficitW-1:0] quantum_twice_q;  // the quantum of the cycle before the last
+    logic                       idle_before_q;  // idle two cycles ago
+    logic signed [DeficitW-1:0] quantum_before_q;  // the quantum of two cycles ago
+    logic                       capped_q;  // the cap without a step in the last cycle
+    logic signed [DeficitW-1:0] deficit_before_q;
     logic signed [DeficitW-1:0] step_quantum_q;
 
     assign deficit  = deficit_q[part];
@@ -157,17 +165,21 @@ module srg_sched_deficit
     // Registered here rather than taken by $past, which Verilator samples wrongly for this net.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stepped_q       <= 1'b0;
-        idle_q          <= 1'b0;
-        idle_twice_q    <= 1'b0;
-        quantum_twice_q <= '0;
-        step_quantum_q  <= '0;
+        stepped_q        <= 1'b0;
+        idle_q           <= 1'b0;
+        idle_before_q    <= 1'b0;
+        quantum_before_q <= '0;
+        capped_q         <= 1'b0;
+        deficit_before_q <= '0;
+        step_quantum_q   <= '0;
       end else begin
-        stepped_q       <= replenish_i && !(refunded && !refund_absorbed_i);
-        idle_q          <= idle_i[part];
-        idle_twice_q    <= idle_q && idle_i[part];
-        quantum_twice_q <= step_quantum_q;
-        step_quantum_q  <= quantum;
+        stepped_q        <= replenish_i && !(refunded && !refund_absorbed_i);
+        idle_q           <= idle_i[part];
+        idle_before_q    <= idle_q;
+        quantum_before_q <= step_quantum_q;
+        capped_q         <= over_q[part] && !replenish_i;
+        deficit_before_q <= deficit;
+        step_quantum_q   <= quantum;
       end
     end
 
@@ -178,13 +190,18 @@ module srg_sched_deficit
 
     idle_within_quantum :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     idle_twice_q && quantum_twice_q == step_quantum_q |-> deficit <= step_quantum_q)
-    else $error("idle partition %0d above its quantum", part);
+                     idle_before_q |-> deficit <= quantum_before_q || deficit <= step_quantum_q)
+    else $error("partition %0d above its quantum two cycles after it held nothing", part);
+
+    cap_lowers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) capped_q |-> deficit <= deficit_before_q)
+    else $error("idle cap raised the deficit of partition %0d", part);
 
     idle_without_charges :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     idle_i[part] |-> !refunded && (!charge_valid_i || 32'(charge_part_i) != part))
-    else $error("idle partition %0d charged or refunded", part);
+                     idle_i[part] || over_q[part]
+                     |-> !refunded && (!charge_valid_i || 32'(charge_part_i) != part))
+    else $error("partition %0d charged or refunded while it held nothing", part);
 
     deficit_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) deficit >= DebtLimit)
