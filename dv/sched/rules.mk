@@ -20,7 +20,7 @@ test-sched: test-sched-one-core verilator-sched
 test-sched-sim: test-sched-default test-sched-one-core
 
 test-sched-default:
-	@$(call sched_sim,dv/sched/sched.f,sim,16)
+	@$(call sched_sim,dv/sched/sched.f,sim,18)
 
 test-sched-one-core:
 	@$(call sched_sim,dv/sched/sched_one_core.f,sim_one_core,4)

@@ -12,7 +12,7 @@ module tb_sched;
   localparam int unsigned IDS = 16;
   localparam int unsigned QUOTA = 8;
   localparam int unsigned RESULT_WORDS = 4;
-  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 5_000_000;
 
   typedef logic [out_addr_w(CFG)-1:0] out_addr_t;
   typedef logic [ho_addr_w(CFG)-1:0] ho_addr_t;
@@ -28,6 +28,15 @@ module tb_sched;
     cycle <= cycle + 1;
     if (cycle == longint'(WATCHDOG_CYCLES)) begin
       $fatal(1, "tb_sched: watchdog after %0d cycles", cycle);
+    end
+  end
+
+  // Cycle of each partition's last refund, for tests that hand a job over right after it.
+  longint unsigned refund_at[NP];
+
+  always @(posedge clk) begin
+    if (u_sched.refund_valid) begin
+      refund_at[u_sched.refund_part] <= cycle;
     end
   end
 
@@ -1195,6 +1204,8 @@ module tb_sched;
     if (only == "" || only == "light_same_cycle") test_light_same_cycle();
     if (only == "" || only == "idle_bank") test_idle_bank();
     if (only == "" || only == "refund_burst") test_refund_burst();
+    if (only == "" || only == "idle_handover") test_idle_handover();
+    if (only == "" || only == "idle_weight") test_idle_weight();
     if (only == "fair_staged") test_fair_staged();
 `endif
     if (errors == 0) begin

@@ -816,3 +816,81 @@ task automatic test_refund_burst();
   check_charges("refund_burst");
   finish_test("refund_burst", errors_at_start);
 endtask
+
+// IDLE CAP AT A HAND-OVER
+// Partition 1 runs one public job at a time, charged 6,000 and using 1,000, beside a backlog of
+// partition 0. Each next job is handed over from 0 to 2 cycles after the cycle in which the last
+// one's refund is taken, so some arrive in the first cycle the partition holds nothing. A
+// partition newly backlogged there must not carry the refund above its quantum.
+task automatic test_idle_handover();
+  int errors_at_start = errors;
+  int id;
+  int episodes = 0;
+  int fresh_checks = 0;
+  longint unsigned mark;
+  longint signed deficit;
+  longint signed quantum;
+  reset_all();
+  repeat (5) @(posedge clk);
+  while (episodes < 60) begin
+    submit(1, OP_RSA_MODEXP, 6000, 1'b1, 0, id, 1000);
+    mark = refund_at[1];
+    while (refund_at[1] == mark) begin
+      if (outstanding[0] < 5) submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+      else @(posedge clk);
+    end
+    repeat (episodes % 3) @(posedge clk);
+    submit(1, OP_RSA_MODEXP, 6000, 1'b1, 0, id, 1000);
+    repeat (3) @(posedge clk);
+    deficit = $signed(u_sched.u_deficit.deficit_q[1]);
+    quantum = longint'(u_sched.u_deficit.quantum_q[1]);
+    if (u_sched.u_pick.fresh_q[1]) begin
+      fresh_checks++;
+      if (deficit > quantum) begin
+        fail($sformatf("partition 1 newly backlogged with %0d above its quantum %0d", deficit,
+                       quantum));
+      end
+    end
+    while (outstanding[1] != 0) begin
+      if (outstanding[0] < 5) submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+      else @(posedge clk);
+    end
+    episodes++;
+  end
+  $display("tb_sched: idle_handover %0d episodes, %0d newly backlogged hand-overs checked",
+           episodes, fresh_checks);
+  if (fresh_checks < 10) fail($sformatf("only %0d hand-overs found the partition idle",
+                                        fresh_checks));
+  wait_idle();
+  check_charges("idle_handover");
+  finish_test("idle_handover", errors_at_start);
+endtask
+
+// IDLE CAP AND A WEIGHT WRITE
+// As idle_handover, with partition 1's weight raised from 1 to 8 in the cycle after its refund and
+// lowered again 20 cycles later. The cap may only lower a deficit, which the deficit unit's own
+// check watches on every cycle.
+task automatic test_idle_weight();
+  int errors_at_start = errors;
+  int id;
+  longint unsigned mark;
+  reset_all();
+  repeat (5) @(posedge clk);
+  for (int episode = 0; episode < 30; episode++) begin
+    submit(1, OP_RSA_MODEXP, 6000, 1'b1, 0, id, 1000);
+    mark = refund_at[1];
+    while (refund_at[1] == mark) begin
+      if (outstanding[0] < 5) submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+      else @(posedge clk);
+    end
+    repeat (episode % 3) @(posedge clk);
+    part_cfg[1] <= '{weight: 8'd8, quota: 4'd8};
+    repeat (20) @(posedge clk);
+    part_cfg[1] <= '{weight: 8'd1, quota: 4'd8};
+    while (outstanding[0] >= 5) @(posedge clk);
+    submit(0, OP_RSA_MODEXP, 2000, 1'b0, 0, id);
+  end
+  wait_idle();
+  check_charges("idle_weight");
+  finish_test("idle_weight", errors_at_start);
+endtask
