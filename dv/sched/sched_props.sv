@@ -301,18 +301,66 @@ module srg_sched_credit_props
     localparam int unsigned DEFICIT_W = COST_W + $clog2(2 * CFG.num_cores + 1) + 1,
     localparam int unsigned QUANTUM_W = WEIGHT_W + 32
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic [CFG.num_partitions-1:0][DEFICIT_W-1:0] deficit,    // signed
-    input logic [CFG.num_partitions-1:0][QUANTUM_W-1:0] quantum,
-    input logic                                         replenish,
-    input run_t [     CFG.num_cores-1:0]                run,
-    input crt_t [     CFG.num_cores-1:0]                record
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic     [CFG.num_partitions-1:0][DEFICIT_W-1:0] deficit,             // signed
+    input logic     [CFG.num_partitions-1:0][QUANTUM_W-1:0] quantum,
+    input logic                                             replenish,
+    input run_t     [     CFG.num_cores-1:0]                run,
+    input crt_t     [     CFG.num_cores-1:0]                record,
+    input logic                                             refund_valid,
+    input logic                                             refund_absorbed,
+    input logic                                             refund_from_record,
+    input core_id_t                                         refund_entry,
+    input core_id_t                                         refund_core
 );
 
   localparam int unsigned NumParts = CFG.num_partitions;
   localparam int unsigned NumCores = CFG.num_cores;
   localparam int unsigned CreditW = DEFICIT_W + 2;
+  localparam int unsigned PartW = clog2_min1(NumParts);
+
+  // ABSORBED REFUNDS
+  // Kept apart from the scheduler's own marks. A job in flight at a step that finds its
+  // partition's deficit not negative has its refund taken by the charge total alone.
+  logic [NumParts-1:0] step_finds_credit;
+  logic [NumCores-1:0] run_absorbed_q;
+  logic [NumCores-1:0] record_absorbed_q;
+  logic                absorbed_expected;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      step_finds_credit[part] = replenish && !deficit[part][DEFICIT_W-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_absorbed_q <= '0;
+      record_absorbed_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        run_absorbed_q[core] <= run[core].valid
+            && (run_absorbed_q[core] || step_finds_credit[PartW'(run[core].part)]);
+      end
+      for (int entry = 0; entry < NumCores; entry++) begin
+        record_absorbed_q[entry] <= record[entry].valid
+            && (record_absorbed_q[entry] || step_finds_credit[PartW'(record[entry].job.part)]);
+      end
+    end
+  end
+
+  assign absorbed_expected = refund_from_record ?
+      record_absorbed_q[refund_entry] || step_finds_credit[PartW'(record[refund_entry].job.part)] :
+      run_absorbed_q[refund_core] || step_finds_credit[PartW'(run[refund_core].part)];
+
+  refund_absorbed_by_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   refund_valid |-> refund_absorbed == absorbed_expected)
+  else $error("refund absorbed against the rule");
+
+  refund_absorbed_seen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refund_valid && refund_absorbed);
 
   // PENDING CHARGES
   // Plain jobs on the cores and CRT jobs in their records are refunded later. Each quantum step
@@ -368,11 +416,16 @@ endmodule
 bind srg_sched srg_sched_credit_props #(
     .CFG(CFG)
 ) u_credit_props (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .deficit  (u_deficit.deficit_q),
-    .quantum  (u_deficit.quantum_q),
-    .replenish(replenish),
-    .run      (run_q),
-    .record   (crt_q)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .deficit           (u_deficit.deficit_q),
+    .quantum           (u_deficit.quantum_q),
+    .replenish         (replenish),
+    .run               (run_q),
+    .record            (crt_q),
+    .refund_valid      (refund_valid),
+    .refund_absorbed   (refund_absorbed),
+    .refund_from_record(u_done.complete_go),
+    .refund_entry      (u_done.complete_entry),
+    .refund_core       (u_done.done_core)
 );

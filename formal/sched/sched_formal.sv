@@ -285,6 +285,11 @@ module sched_formal
   logic      [NumParts-1:0][QuantumW-1:0] quantum;
   logic                                   replenish;
   logic      [NumParts-1:0]               drained;
+  logic                                   refund_absorbed;
+  logic                                   refund_from_record;
+  core_id_t                               refund_entry;
+  core_id_t                               refund_core;
+  logic      [NumParts-1:0]               capping;
   logic                                   refund_valid;
   part_id_t                               refund_part;
   logic      [NumParts-1:0]               head_valid;
@@ -340,6 +345,11 @@ module sched_formal
   assign refund_valid = dut.refund_valid;
   assign refund_part = dut.refund_part;
   assign drained = dut.drained;
+  assign refund_absorbed = dut.refund_absorbed;
+  assign refund_from_record = dut.u_done.complete_go;
+  assign refund_entry = dut.u_done.complete_entry;
+  assign refund_core = dut.u_done.done_core;
+  assign capping = dut.u_deficit.over_q;
   assign head_valid = dut.u_queue.head_valid_q;
   assign head = dut.u_queue.head_q;
   assign fresh = dut.u_pick.fresh_q;
@@ -409,7 +419,7 @@ module sched_formal
   logic [NumParts-1:0][ CreditW-1:0] limit_q;
   logic [NumParts-1:0]               stepped_q;  // a step without a refund of the partition
   logic [NumParts-1:0]               drained_q;
-  logic [NumParts-1:0]               drained_twice_q;  // drained in both of the last two cycles
+  logic [NumParts-1:0]               drained_before_q;  // drained two cycles ago
   logic [NumParts-1:0][QuantumW-1:0] step_quantum_q;
 
   always_comb begin
@@ -433,16 +443,17 @@ module sched_formal
       limit_q <= '0;
       stepped_q <= '0;
       drained_q <= '0;
-      drained_twice_q <= '0;
+      drained_before_q <= '0;
       step_quantum_q <= '0;
     end else begin
       for (int part = 0; part < NumParts; part++) begin
         if (replenish) begin
           limit_q[part] <= CreditW'(quantum[part]) + pending[part];
         end
-        stepped_q[part] <= replenish && !(refund_valid && 32'(refund_part) == part);
+        stepped_q[part] <= replenish
+            && !(refund_valid && !refund_absorbed && 32'(refund_part) == part);
         drained_q[part] <= drained[part];
-        drained_twice_q[part] <= drained_q[part] && drained[part];
+        drained_before_q[part] <= drained_q[part];
         step_quantum_q[part] <= quantum[part];
       end
     end
@@ -456,6 +467,40 @@ module sched_formal
   function automatic logic at_most(logic [DeficitW-1:0] deficit, logic [QuantumW-1:0] quantum);
     return $signed(deficit) <= $signed(DeficitW'(quantum));
   endfunction
+
+  // ABSORBED REFUNDS
+  // Kept apart from the scheduler's own marks. A job in flight at a step that finds its
+  // partition's deficit not negative has its refund taken by the charge total alone.
+  logic [NumCores-1:0] run_absorbed_q;
+  logic [NumCores-1:0] record_absorbed_q;
+  logic [NumParts-1:0] step_finds_credit;
+  logic                absorbed_expected;
+
+  always_comb begin
+    for (int part = 0; part < NumParts; part++) begin
+      step_finds_credit[part] = replenish && !deficit[part][DeficitW-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_absorbed_q <= '0;
+      record_absorbed_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        run_absorbed_q[core] <= run_valid[core]
+            && (run_absorbed_q[core] || step_finds_credit[run_part[core][1:0]]);
+      end
+      for (int entry = 0; entry < NumCores; entry++) begin
+        record_absorbed_q[entry] <= record_valid[entry]
+            && (record_absorbed_q[entry] || step_finds_credit[record_part[entry][1:0]]);
+      end
+    end
+  end
+
+  assign absorbed_expected = refund_from_record ?
+      record_absorbed_q[refund_entry[0]] || step_finds_credit[record_part[refund_entry[0]][1:0]] :
+      run_absorbed_q[refund_core[0]] || step_finds_credit[run_part[refund_core[0]][1:0]];
 
   // RING HELPERS
   // Written apart from the scheduler's own pick.
@@ -486,7 +531,7 @@ module sched_formal
         step_within_quantum :
         assert (!stepped_q[part] || at_most(deficit[part], step_quantum_q[part]));
         drained_within_quantum :
-        assert (!drained_twice_q[part] || at_most(deficit[part], step_quantum_q[part]));
+        assert (!drained_before_q[part] || at_most(deficit[part], step_quantum_q[part]));
         deficit_bounded : assert ($signed(deficit[part]) >= -$signed(DeficitW'(MaxCost)));
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
         fresh_holds_nothing : assert (!fresh[part] || (!owns_core[part] && !owns_entry[part]));
@@ -522,6 +567,7 @@ module sched_formal
       assert (!(go_head && act_sub) || 32'(dispatch.job.part) == 32'(act_part));
       sub_job_of_handed_request :
       assert (!(go_head && act_sub) || kg_held_q[act_part] || draining[act_part]);
+      refund_absorbed_by_rule : assert (!refund_valid || refund_absorbed == absorbed_expected);
       charged_at_dispatch :
       assert (!go_head || (charge_valid && charge_part == dispatch.job.part
                            && charge == dispatch.job.cost));
@@ -531,6 +577,8 @@ module sched_formal
       bound_reached : cover (wait_q[NumParts-1] == 4'(NumParts - 1));
       debt_reached : cover ($signed(deficit[0]) < 0);
       quantum_exceeded : cover (!at_most(deficit[0], quantum[0]));
+      refund_absorbed_seen : cover (refund_valid && refund_absorbed && refund_part == '0);
+      idle_cap_seen : cover (capping[0] && !replenish);
       sub_job_run : cover (sub_end_valid && !sub_end.aborted && sub_end.used != '0);
       fresh_pair_with_sub_job :
       cover (part_reset_i == '0 && $countones(fresh) >= 2 && (fresh & sub_valid) != '0);
@@ -596,6 +644,7 @@ module sched_formal
                     && record_first[run_entry[core]] == LEG_RUNNING));
         half_known : assert (!run_valid[core] || run_half[core] != crt_half_e'(2'd3));
         run_charge_in_range : assert (!run_valid[core] || run_charge[core] <= MaxCost);
+        run_part_in_range : assert (!run_valid[core] || 32'(run_part[core]) < NumParts);
         entry_in_range :
         assert (!(run_valid[core] && run_half[core] != HALF_NONE) || run_entry[core] < NumCores);
         second_leg_running :
@@ -606,10 +655,20 @@ module sched_formal
     end
   end
 
+  // The scheduler's marks of absorbed refunds follow the harness's own.
+  always_comb begin
+    if (rst_ni && started) begin
+      run_marks_agree : assert (dut.u_done.run_absorbed_q == run_absorbed_q);
+      record_marks_agree : assert (dut.u_done.crt_absorbed_q == record_absorbed_q);
+
+    end
+  end
+
   for (genvar entry = 0; entry < NumCores; entry++) begin : g_record_invariant
     always_comb begin
       if (rst_ni && started) begin
         record_cost_in_range : assert (!record_valid[entry] || record_cost[entry] <= MaxCost);
+        record_part_in_range : assert (!record_valid[entry] || 32'(record_part[entry]) < NumParts);
         record_used_in_budget :
         assert (!record_valid[entry] || record_used[entry] <= cost_t'(legs_done(
             record_first[entry], record_second[entry]
