@@ -981,12 +981,18 @@ When no backlogged partition has a non-negative deficit, every partition, idle o
 quantum step. A deficit that is not negative is set to the quantum, and a negative one gets the
 quantum added. The pick is made on frame phase 4 and a quantum step on phases 2 to 4, so a debt of
 several quanta is repaid at up to three steps a frame. The round-robin pointer moves only on
-round-robin dispatches. A partition that holds no queued job, waiting sub-job, core, CRT hand-over
-entry or key generation is brought down to its quantum if it is above it. An idle partition
-therefore banks no credit, while a debt left by its last job is repaid at its weighted rate. A
-deficit above a lowered quantum is kept until the partition's next step or until it is idle. A
-partition reset leaves the deficit as it is. A partition whose alarm cause is set stops being
-served while ``CTRL.HALT_ON_ALARM`` is set. Other partitions are not affected.
+round-robin dispatches. The deficits are zero after reset.
+
+A partition holds nothing in a cycle when the scheduler has no job of it queued, no waiting
+sub-job, no core, no CRT hand-over entry and no key generation. Jobs that the queue manager is
+still fetching or staging do not count. If the deficit of such a partition is above its quantum in
+that cycle, it is set to that quantum in the next cycle, whatever arrives then, unless a step
+comes first. An idle partition therefore banks no credit, while a debt left by its last job is
+repaid at its weighted rate. A step uses the quantum of its own cycle, which follows a ``WEIGHT``
+or ``BASE_QUANTUM`` write by one cycle, and a deficit above a lowered quantum is kept until the
+next step or until the partition holds nothing. A partition reset leaves the deficit as it is. A
+partition whose alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other
+partitions are not affected.
 
 A partition becomes newly backlogged when a job or a key-generation sub-job reaches its empty queue
 while the partition holds none of the following:
@@ -1047,12 +1053,11 @@ when they complete. A job that ends early (message out
 of range, partition reset) is refunded likewise.
 
 A quantum step acts on the deficit before the charge and refund of its cycle, and neither is ever
-cut. A refund is added to the deficit whole, except for a job that was in flight at a step that
-found its partition's deficit not negative. That step set the deficit to the quantum, which is
-what the deficit would have been had the job been charged its use, so the job's refund goes to
-``CHARGED`` alone. A deficit therefore exceeds its quantum only by the refunds of jobs that were in
-flight at a step that found the partition in debt, and never falls below minus the largest cost of
-one job.
+cut. A refund is added to the deficit whole, except for a job that was dispatched before a step
+that found its partition's deficit not negative and ended after it. That step has already set the
+deficit to the quantum, so the job's refund goes to ``CHARGED`` alone. Apart from a lowered
+quantum, a deficit therefore exceeds its quantum only by the refunds of jobs that were in flight at
+a step that found the partition in debt. It never falls below minus the largest cost of one job.
 
 The ``charged`` field of the completion record is
 the number of cycles the job held cores, which for RSA-CRT is the sum of both halves and for a key
