@@ -604,13 +604,17 @@ it runs outside CI, in which case the long target is named.
      - serious
      - A step acts on the deficit before the charge and refund of its cycle, and neither is cut.
        A step that finds the deficit not negative marks the partition's jobs in flight, whose
-       refunds then go to ``CHARGED`` only. A partition that holds nothing is set down to its
-       quantum. The deficit register holds a quantum plus the refunds of one job per core and per
+       refunds then go to ``CHARGED`` only. A partition that holds nothing in a cycle and is above
+       its quantum is set to that quantum in the next cycle, whatever arrives then, so a job
+       handed over in its first empty cycle finds no banked credit and a ``WEIGHT`` write cannot
+       raise it. The deficit register holds a quantum plus the refunds of one job per core and per
        hand-over entry.
-     - ``test-sched`` (``test_fair_public``, ``test_idle_bank``, ``test_refund_burst``, and
-       ``credit_bound`` checked on every cycle); ``formal-sched`` (``credit_bound``,
-       ``step_within_quantum``, ``drained_within_quantum``, by induction). Outside CI, ``make
-       perf-fair-public`` runs the top-level case over 3 million cycles.
+     - ``test-sched`` (``test_fair_public``, ``test_idle_bank``, ``test_refund_burst``,
+       ``test_idle_handover``, ``test_idle_weight``, and ``credit_bound``,
+       ``refund_absorbed_by_rule`` and ``cap_lowers`` checked on every cycle); ``formal-sched``
+       (``credit_bound``, ``refund_absorbed_by_rule``, ``step_within_quantum``,
+       ``drained_within_quantum``, by induction). Outside CI, ``make perf-fair-public`` runs the
+       top-level case over 3 million cycles.
    * - L28
      - The refunds of jobs in flight at a step that found their partition in debt are added to
        the deficit whole. Charging by use would cut what exceeds the debt when the partition had

@@ -51,7 +51,9 @@ Target                   Checks
                          are never cut (``test_fair_public``), the deficit of a partition whose
                          public job ran through quantum steps that found it in credit, once it is
                          idle (``test_idle_bank``) and with short jobs queued behind it
-                         (``test_refund_burst``), and alone, as a known failure,
+                         (``test_refund_burst``), a job handed over 0 to 2 cycles after its
+                         partition's last refund (``test_idle_handover``) and a weight write at
+                         that moment (``test_idle_weight``), and alone, as a known failure,
                          fairness with the weight-8 partition's jobs staged one at a time
                          (``test_fair_staged``, ``make test-sched-fair-staged``)
 ``test-guard``           guard alone: slots, release order, hand-over entries, alarm causes
@@ -495,15 +497,17 @@ Task                 Size                                                  Metho
 
 - ``sched`` prove: a deficit never falls below minus one largest cost, a deficit plus the charges
   of its partition's jobs in flight never exceeds the quantum plus those charges at the last
-  step (``credit_bound``), and a step with no refund of the partition, or two cycles with the
-  partition holding nothing, leave the deficit at most the quantum. Round robin
+  step (``credit_bound``), a refund reaches the deficit unless its job was in flight at a step
+  that found the partition's deficit not negative (``refund_absorbed_by_rule``), and a step with
+  no refund into the deficit, or a cycle with the partition holding nothing two cycles before,
+  leave the deficit at most the quantum. Round robin
   passes a waiting partition at most twice and picks the first candidate after its last pick.
   Dispatch is on phase 0, one a cycle, and never puts a second half on its first half's core. A
   generation request goes from its queue head to its partition's free context by the hand-over
   alone (``request_handed_once``), never to a core, its sub-jobs are dispatched only while it is
   held, and every dispatch charges the job's cost (``charged_at_dispatch``).
-- ``sched`` cover: a debt, a deficit above its quantum, a request handed over, its sub-job on a
-  core, a second half, a partition passed over twice.
+- ``sched`` cover: a debt, a deficit above its quantum, an absorbed refund, the idle cap, a
+  request handed over, its sub-job on a core, a second half, a partition passed over twice.
 - ``qmgr`` local: ``SQ_HEAD`` steps by one, no completion follows a reset, AXI addresses are held
   until ready, read bursts are at most 16 beats and stay inside a 4 KiB page.
 - ``qmgr`` once: a completion finds its entry accepted and not completed
