@@ -612,7 +612,8 @@ it runs outside CI, in which case the long target is named.
      - ``test-sched`` (``test_fair_public``, ``test_idle_bank``, ``test_refund_burst``,
        ``test_idle_handover``, ``test_idle_weight``, and ``credit_bound``,
        ``refund_absorbed_by_rule`` and ``cap_lowers`` checked on every cycle); ``formal-sched``
-       (``credit_bound``, ``refund_absorbed_by_rule``, ``step_within_quantum``,
+       (``credit_bound``, ``refund_absorbed_by_rule``, ``next_deficit_by_rule``,
+       ``quiet_when_drained``, ``cap_sets_quantum``, ``cap_lowers``, ``step_within_quantum``,
        ``drained_within_quantum``, by induction). Outside CI, ``make perf-fair-public`` runs the
        top-level case over 3 million cycles.
    * - L28

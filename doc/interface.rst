@@ -986,11 +986,11 @@ round-robin dispatches. The deficits are zero after reset.
 A partition holds nothing in a cycle when the scheduler has no job of it queued, no waiting
 sub-job, no core, no CRT hand-over entry and no key generation. Jobs that the queue manager is
 still fetching or staging do not count. If the deficit of such a partition is above its quantum in
-that cycle, it is set to that quantum in the next cycle, whatever arrives then, unless a step
-comes first. An idle partition therefore banks no credit, while a debt left by its last job is
+that cycle, it is set to that quantum in the next cycle, whatever arrives then. A quantum step in
+that next cycle takes precedence and sets the deficit to the quantum of its own cycle. An idle partition therefore banks no credit, while a debt left by its last job is
 repaid at its weighted rate. A step uses the quantum of its own cycle, which follows a ``WEIGHT``
 or ``BASE_QUANTUM`` write by one cycle, and a deficit above a lowered quantum is kept until the
-next step or until the partition holds nothing. A partition reset leaves the deficit as it is. A
+next step or until the cycle after one in which the partition holds nothing. A partition reset leaves the deficit as it is. A
 partition whose alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other
 partitions are not affected.
 

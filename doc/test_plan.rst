@@ -497,16 +497,21 @@ Task                 Size                                                  Metho
 
 - ``sched`` prove: a deficit never falls below minus one largest cost, a deficit plus the charges
   of its partition's jobs in flight never exceeds the quantum plus those charges at the last
-  step (``credit_bound``), a refund reaches the deficit unless its job was in flight at a step
-  that found the partition's deficit not negative (``refund_absorbed_by_rule``), and a step with
-  no refund into the deficit, or a cycle with the partition holding nothing two cycles before,
-  leave the deficit at most the quantum. Round robin
+  step (``credit_bound``), a refund is absorbed exactly when its job was in flight at a step that
+  found the partition's deficit not negative (``refund_absorbed_by_rule``), every deficit follows
+  the step, the idle cap, the charge and the refund unless absorbed (``next_deficit_by_rule``),
+  nothing of a partition is charged or refunded in a cycle in which it holds nothing or in the cap
+  cycle after it (``quiet_when_drained``), the cap loads the quantum it compared and never raises
+  a deficit (``cap_sets_quantum``, ``cap_lowers``), and a step with no refund into the deficit, or
+  a cycle with the partition holding nothing two cycles before, leave the deficit at most the
+  quantum. Round robin
   passes a waiting partition at most twice and picks the first candidate after its last pick.
   Dispatch is on phase 0, one a cycle, and never puts a second half on its first half's core. A
   generation request goes from its queue head to its partition's free context by the hand-over
   alone (``request_handed_once``), never to a core, its sub-jobs are dispatched only while it is
   held, and every dispatch charges the job's cost (``charged_at_dispatch``).
-- ``sched`` cover: a debt, a deficit above its quantum, an absorbed refund, the idle cap, a
+- ``sched`` cover: a debt, a deficit above its quantum, an absorbed refund, a plain job's refund
+  in the cycle of a step that finds its partition in credit, the idle cap, a
   request handed over, its sub-job on a core, a second half, a partition passed over twice.
 - ``qmgr`` local: ``SQ_HEAD`` steps by one, no completion follows a reset, AXI addresses are held
   until ready, read bursts are at most 16 beats and stay inside a 4 KiB page.

@@ -502,6 +502,67 @@ module sched_formal
       record_absorbed_q[refund_entry[0]] || step_finds_credit[record_part[refund_entry[0]][1:0]] :
       run_absorbed_q[refund_core[0]] || step_finds_credit[run_part[refund_core[0]][1:0]];
 
+  // IDLE CAP BY RULE
+  // The compare of a cycle in which the partition held nothing, and what the cap then loads.
+  logic [NumParts-1:0]               over1_q;
+  logic [NumParts-1:0]               over2_q;
+  logic                              replenish1_q;
+  logic [NumParts-1:0][QuantumW-1:0] quantum1_q;
+  logic [NumParts-1:0][QuantumW-1:0] quantum2_q;
+  logic [NumParts-1:0][DeficitW-1:0] deficit1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      over1_q <= '0;
+      over2_q <= '0;
+      replenish1_q <= 1'b0;
+      quantum1_q <= '0;
+      quantum2_q <= '0;
+      deficit1_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        over1_q[part] <= drained[part] && !at_most(deficit[part], quantum[part]);
+      end
+      over2_q <= over1_q;
+      replenish1_q <= replenish;
+      quantum1_q <= quantum;
+      quantum2_q <= quantum1_q;
+      deficit1_q <= deficit;
+    end
+  end
+
+  // NEXT DEFICIT BY RULE
+  // The step, the cap, the charge and the refund unless absorbed, from the specification's words.
+  logic signed [NumParts-1:0][DeficitW-1:0] expect_q;
+  logic        [NumParts-1:0]               expect_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+      expect_valid_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        logic signed [DeficitW-1:0] base;
+        logic signed [DeficitW-1:0] next;
+        base = $signed(deficit[part]);
+        if (base < 0) begin
+          if (replenish) base = base + $signed(DeficitW'(quantum[part]));
+        end else if (replenish) begin
+          base = $signed(DeficitW'(quantum[part]));
+        end else if (over1_q[part]) begin
+          base = $signed(DeficitW'(quantum1_q[part]));
+        end
+        next = base;
+        if (charge_valid && 32'(charge_part) == part) next = next - $signed(DeficitW'(charge));
+        if (refund_valid && 32'(refund_part) == part && !absorbed_expected) begin
+          next = next + DeficitW'($signed(dut.refund));
+        end
+        expect_q[part] <= next;
+        expect_valid_q[part] <= 1'b1;
+      end
+    end
+  end
+
   // RING HELPERS
   // Written apart from the scheduler's own pick.
   function automatic int unsigned ring_distance(int unsigned from, int unsigned to);
@@ -533,6 +594,17 @@ module sched_formal
         drained_within_quantum :
         assert (!drained_before_q[part] || at_most(deficit[part], step_quantum_q[part]));
         deficit_bounded : assert ($signed(deficit[part]) >= -$signed(DeficitW'(MaxCost)));
+        quiet_when_drained :
+        assert (!(drained[part] || capping[part])
+                || (!(refund_valid && 32'(refund_part) == part)
+                    && !(charge_valid && 32'(charge_part) == part)));
+        next_deficit_by_rule :
+        assert (!expect_valid_q[part] || $signed(deficit[part]) == expect_q[part]);
+        cap_sets_quantum :
+        assert (!(over2_q[part] && !replenish1_q) || deficit[part] == DeficitW'(quantum2_q[part]));
+        cap_lowers :
+        assert (!(over2_q[part] && !replenish1_q)
+                || $signed(deficit[part]) <= $signed(deficit1_q[part]));
         service_bound : assert (wait_q[part] <= 4'(NumParts - 1));
         fresh_holds_nothing : assert (!fresh[part] || (!owns_core[part] && !owns_entry[part]));
         held_context_not_fresh : assert (!(kg_held_q[part] && arrive_idle[part]));
@@ -579,6 +651,9 @@ module sched_formal
       quantum_exceeded : cover (!at_most(deficit[0], quantum[0]));
       refund_absorbed_seen : cover (refund_valid && refund_absorbed && refund_part == '0);
       idle_cap_seen : cover (capping[0] && !replenish);
+      plain_refund_at_step :
+      cover (refund_valid && !refund_from_record && step_finds_credit[run_part[refund_core[0]][1:0]]
+             && !run_absorbed_q[refund_core[0]]);
       sub_job_run : cover (sub_end_valid && !sub_end.aborted && sub_end.used != '0);
       fresh_pair_with_sub_job :
       cover (part_reset_i == '0 && $countones(fresh) >= 2 && (fresh & sub_valid) != '0);
