@@ -94,7 +94,7 @@ notes in `tools/`.
 Longer runs are separate targets: `make test-core-full`, `make test-core-keys-full`, `make
 test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-top-keygen-full`,
 `make test-top-keygen-long`, `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`,
-`make perf-fair`, `make perf-fair-private`, `make synth`
+`make perf-fair`, `make perf-fair-public`, `make perf-fair-private`, `make synth`
 (and the unit targets `make synth-mmul`, `synth-sched`, `synth-keystore`, `synth-qmgr`,
 `synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
 `make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc`, the
@@ -251,6 +251,16 @@ the DRC target only. Wall times are those of runs that shared eight processors w
   is at the head of its queue, so a partition whose next job is still being staged misses it.
   `perf-fair`, whose partitions keep their rings full through the queue manager, meets 5%, and the
   testbench's `fairness` keeps every queue filled (review case L26).
+- The refunds of jobs that were in flight at a quantum step that found their partition in debt
+  are added to the deficit whole (review case L28). A backlogged partition is owed them, but a
+  partition with no job at the head of its queue at that step keeps up to those refunds above
+  what charging by use would leave it, until it holds nothing and the idle cap takes the excess.
+  `perf-fair` and `perf-fair-public` meet 5%, and no test provokes a large excess.
+- No simulation test reaches the refund of a plain job in the cycle of a quantum step that finds
+  its partition's deficit not negative, so only `make formal-sched` (`refund_absorbed_by_rule`,
+  `next_deficit_by_rule`) checks that such a refund is absorbed. The proof runs at two cores and
+  three partitions with fixed weights, so quantum changes are checked in simulation only
+  (`test_idle_weight`).
 - `make perf-fair-private` fails at commit 9de6dc4, because with RSA-2048 or P-256 signatures in
   the mix the shares miss 5%. With RSA-2048 signatures the partition of weight 1 gets 20.46% less
   than its share and the partition of weight 2 22.29% more. With P-256 signatures the partitions
