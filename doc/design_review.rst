@@ -164,7 +164,7 @@ it runs outside CI, in which case the long target is named.
        Miller-Rabin round); ``make test`` runs ``test-top-small-fair_rounds`` (``fair_rounds``)
        as a known failure: the mix of ``perf-fair`` on the two-core build with a private 512-bit
        round in place of each 2,048-bit job, shares within 5% over 3 million cycles. At commit
-       cab5241 it gives partition 0 a share 5.89% below its weight's. Outside CI, ``perf-fair``
+       3e9deb7 it gives partition 0 a share 5.97% below its weight's. Outside CI, ``perf-fair``
        runs the mix of the default build, which holds no Miller-Rabin round.
    * - 21
      - The listed RSA-4096 record took 69 slots, so only seven keys fit.
@@ -587,7 +587,7 @@ it runs outside CI, in which case the long target is named.
      - The quantum step counts a partition as waiting only while a job of it is at the head of its
        queue. A partition of weight 8 whose next job is handed over 10 cycles after each of its
        dispatches has credit but no head when the others are in debt, so the step comes and it
-       gets 0.363 of the core cycles against its share of 0.533.
+       gets 0.361 of the core cycles against its share of 0.533 (at commit 3e9deb7).
      - moderate
      - Open. No fix is in the design. ``perf-fair``, whose partitions keep their rings full
        through the queue manager, meets 5% at weights 1, 2, 4 and 8.
@@ -598,9 +598,11 @@ it runs outside CI, in which case the long target is named.
        and were cut. On the default build a partition of weight 8 whose ring held only 512-bit
        public exponentiations (charged 5,099 to 6,331 cycles, refunded at least 2,239) took
        0.501 of the core cycles against its share of 0.533 over 3 million cycles, and the others
-       7% more than theirs. Moving the cap to the step alone let a partition that a step had set
-       to its quantum keep the refunds of its jobs in flight as well, so one public job charged
-       60,000 cycles and using 30,000 left its idle partition 31,000 above a quantum of 1,000.
+       7% more than theirs (``make perf-fair-public`` on the design of commit fbf7df5). Moving the
+       cap to the step alone let a partition that a step had set to its quantum keep the refunds
+       of its jobs in flight as well. One public job charged 60,000 cycles and using 30,000 left
+       its idle partition at 31,000 against a quantum of 1,000 (``test_idle_bank`` on the design
+       of commit 819eefc).
      - serious
      - A step acts on the deficit before the charge and refund of its cycle, and neither is cut.
        A step that finds the deficit not negative marks the partition's jobs in flight, whose
@@ -609,21 +611,23 @@ it runs outside CI, in which case the long target is named.
        handed over in its first empty cycle finds no banked credit and a ``WEIGHT`` write cannot
        raise it. The deficit register holds a quantum plus the refunds of one job per core and per
        hand-over entry.
-     - ``test-sched`` (``test_fair_public``, ``test_idle_bank``, ``test_refund_burst``,
-       ``test_idle_handover``, ``test_idle_weight``, and ``credit_bound``,
-       ``refund_absorbed_by_rule`` and ``cap_lowers`` checked on every cycle); ``formal-sched``
-       (``credit_bound``, ``refund_absorbed_by_rule``, ``next_deficit_by_rule``,
-       ``quiet_when_drained``, ``cap_sets_quantum``, ``cap_lowers``, ``step_within_quantum``,
-       ``drained_within_quantum``, by induction). Outside CI, ``make perf-fair-public`` runs the
+     - ``test-sched`` runs ``test_fair_public``, ``test_idle_bank``, ``test_refund_burst``,
+       ``test_idle_handover`` and ``test_idle_weight``, with ``credit_bound``,
+       ``refund_absorbed_by_rule`` and ``cap_lowers`` checked on every cycle. ``formal-sched``
+       proves ``credit_bound``, ``refund_absorbed_by_rule``, ``next_deficit_by_rule``,
+       ``quiet_when_drained``, ``cap_sets_quantum``, ``cap_lowers``, ``step_within_quantum`` and
+       ``drained_within_quantum`` by induction. Outside CI, ``make perf-fair-public`` runs the
        top-level case over 3 million cycles.
    * - L28
      - The refunds of jobs in flight at a step that found their partition in debt are added to
        the deficit whole. Charging by use would cut what exceeds the debt when the partition had
        no job at the head of its queue at that step, so such a partition keeps up to those refunds
-       above what it is owed until it drains.
+       above what it is owed, until the next quantum step sets its deficit to the quantum or it
+       holds nothing and the idle cap takes the excess.
      - moderate
-     - Open. No fix is in the design. A backlogged partition is owed these refunds in full, and
-       ``perf-fair-public`` and ``perf-fair`` meet 5%.
+     - Open. No fix is in the design. A backlogged partition is owed these refunds in full.
+       ``make perf-fair-public`` and ``make perf-fair`` meet 5% at commit 3e9deb7 (README,
+       Release runs).
      - ``perf-fair-public``, ``perf-fair`` (outside CI)
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition

@@ -977,22 +977,33 @@ Each partition has a signed deficit in core-cycles and a quantum of ``WEIGHT`` t
 #. round robin from the partition after the last one served, the first backlogged partition with a
    non-negative deficit.
 
-When no backlogged partition has a non-negative deficit, every partition, idle or not, takes a
-quantum step. A deficit that is not negative is set to the quantum, and a negative one gets the
-quantum added. The pick is made on frame phase 4 and a quantum step on phases 2 to 4, so a debt of
-several quanta is repaid at up to three steps a frame. The round-robin pointer moves only on
-round-robin dispatches. The deficits are zero after reset.
+A quantum step is taken on frame phases 2 to 4, in a cycle in which at least one ready partition
+is in debt and no partition that is ready, or whose next head is being loaded into the
+scheduler's queue, has a non-negative deficit. A partition is ready when its head could go on a
+free core that suits it, by the view the scheduler registered in the previous cycle, so a
+partition that waits for a blinding-pair lock or a CRT hand-over entry keeps no one else waiting.
+The pick is made on frame phase 4, so a debt of several quanta is repaid at up to three steps a
+frame. The round-robin pointer moves only on round-robin dispatches.
 
 A partition holds nothing in a cycle when the scheduler has no job of it queued, no waiting
 sub-job, no core, no CRT hand-over entry and no key generation. Jobs that the queue manager is
-still fetching or staging do not count. If the deficit of such a partition is above its quantum in
-that cycle, it is set to that quantum in the next cycle, whatever arrives then. A quantum step in
-that next cycle takes precedence and sets the deficit to the quantum of its own cycle. An idle partition therefore banks no credit, while a debt left by its last job is
-repaid at its weighted rate. A step uses the quantum of its own cycle, which follows a ``WEIGHT``
-or ``BASE_QUANTUM`` write by one cycle, and a deficit above a lowered quantum is kept until the
-next step or until the cycle after one in which the partition holds nothing. A partition reset leaves the deficit as it is. A
-partition whose alarm cause is set stops being served while ``CTRL.HALT_ON_ALARM`` is set. Other
-partitions are not affected.
+still fetching or staging do not count. In each cycle a partition's deficit is updated in this
+order:
+
+#. A quantum step sets a deficit that is not negative to the quantum and adds the quantum to a
+   negative one, for every partition, idle or not.
+#. Without a step, a deficit that was above its quantum in the previous cycle, in which the
+   partition held nothing, is set to that quantum (the idle cap). The partition has no charge or
+   refund in that cycle, whatever arrives in it.
+#. The charge of a dispatch is subtracted in full. A step never falls in a dispatch cycle.
+#. A refund is added in full, unless it is absorbed (`Charging`_).
+
+The quantum of a cycle is ``WEIGHT`` times ``BASE_QUANTUM`` as the registers held them in the
+previous cycle, and a deficit above a lowered quantum is kept until the next step or idle cap. The
+deficits are zero after reset, and a partition reset leaves them as they are. A partition that
+goes idle therefore keeps no credit above its quantum, while a debt left by its last job is repaid
+at its weighted rate. A partition whose alarm cause is set stops being served while
+``CTRL.HALT_ON_ALARM`` is set. Other partitions are not affected.
 
 A partition becomes newly backlogged when a job or a key-generation sub-job reaches its empty queue
 while the partition holds none of the following:
@@ -1049,21 +1060,20 @@ when its first half is dispatched. The cost of a private operation (``RSA_CRT_SI
 halves, ``RSA_IMPORT``, ``ECDSA_SIGN``, ``ECDH``, ``X25519``, ``ECC_IMPORT``) is exact and
 depends only on the operation and its size or curve. Public operations (``RSA_MODEXP``,
 ``RSA_MR_ROUND``, ``ECDSA_VERIFY``) are charged an upper bound, and the unused part is refunded
-when they complete. A job that ends early (message out
-of range, partition reset) is refunded likewise.
+when they complete. A job that ends early (message out of range, partition reset) is refunded
+likewise.
 
-A quantum step acts on the deficit before the charge and refund of its cycle, and neither is ever
-cut. A refund is added to the deficit whole, except for a job that was dispatched before a step
-that found its partition's deficit not negative and ended after it. That step has already set the
-deficit to the quantum, so the job's refund goes to ``CHARGED`` alone. Apart from a lowered
-quantum, a deficit therefore exceeds its quantum only by the refunds of jobs that were in flight at
-a step that found the partition in debt. It never falls below minus the largest cost of one job.
+A refund is absorbed, and goes to ``CHARGED`` only, when a step found the partition's deficit not
+negative in any cycle from the one after the job's dispatch (for RSA-CRT, that of its first half)
+to the cycle of the refund, both included, because that step has already set the deficit to the
+quantum. A deficit never falls below minus the largest cost of one job. Apart from a lowered
+quantum, it exceeds its quantum only by the refunds of jobs that were in flight at a step that
+found the partition in debt.
 
-The ``charged`` field of the completion record is
-the number of cycles the job held cores, which for RSA-CRT is the sum of both halves and for a key
-generation the sum of its sub-jobs. Every cycle a
-core holds a job, from its dispatch cycle to the cycle it reports the end of its scrub, is charged
-to exactly one job.
+The ``charged`` field of the completion record is the number of cycles the job held cores, which
+for RSA-CRT is the sum of both halves and for a key generation the sum of its sub-jobs. Every cycle
+a core holds a job, from its dispatch cycle to the cycle it reports the end of its scrub, is
+charged to exactly one job.
 
 The cost functions are given in `Cost functions`_.
 

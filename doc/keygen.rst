@@ -361,7 +361,7 @@ Generation time
 testbenches and prints, for every RSA generation, its cycles from the hand-over to the free
 context, the cycles with a sub-job out, the cycles the cores reported, the executor's cycles and
 the candidates drawn. The top-level testbench offers an entropy word in 3 of 4 cycles on average.
-No draw yielded in the run below (``make test-top-small-kg_rsa_e65537`` at commit f76c540), so
+No draw yielded in the run below (``make test-top-small-kg_rsa_e65537`` at commit 3e9deb7), so
 entropy was never the limit.
 
 .. list-table::
@@ -370,17 +370,17 @@ entropy was never the limit.
    * - RSA-512, e = 65537, two-core build
      - Cycles
    * - whole generation
-     - 847,841
+     - 443,451
    * - with a sub-job out (on cores)
-     - 813,169 (812,756)
+     - 433,340 (433,136)
    * - in executor steps
-     - 34,308
+     - 9,986
    * - outside sub-jobs and steps
-     - 364
+     - 125
    * - candidates drawn
-     - 116
+     - 25
 
-The figures are from ``make test-top-small-kg_rsa_e65537``. The time outside sub-jobs (85,593
+The figures are from ``make test-top-small-kg_rsa_e65537``. The time outside sub-jobs (10,111
 cycles) is the executor's steps plus the issue of each sub-job, and the core cycles are almost
 all Miller-Rabin rounds (19,980 each at 256 bits). With the earlier rule for q, the same test
 drew q candidates without a round from cycle 1.65 million on, and had no completion when the

@@ -47,10 +47,12 @@ Target                   Checks
                          round of a generation from idle (``test_light_generation``), and behind
                          a queue job handed over from 5 cycles before to 5 cycles after its
                          partition's round is dispatched (``test_light_same_cycle``), fairness
-                         with the weight-8 partition's jobs all short public ones, whose refunds
-                         are never cut (``test_fair_public``), the deficit of a partition whose
-                         public job ran through quantum steps that found it in credit, once it is
-                         idle (``test_idle_bank``) and with short jobs queued behind it
+                         at weights 1, 2, 4 and 8 with the weight-8 partition's jobs all short
+                         public ones, every share within 5% of its weight's
+                         (``test_fair_public``), a partition whose public job ran through quantum
+                         steps that found its deficit not negative, its deficit once it holds
+                         nothing and its share of the next 30 dispatches (``test_idle_bank``),
+                         that share with short jobs queued behind the long one
                          (``test_refund_burst``), a job handed over 0 to 2 cycles after its
                          partition's last refund (``test_idle_handover``) and a weight write at
                          that moment (``test_idle_weight``), and alone, as a known failure,
@@ -459,8 +461,8 @@ its top bit set. Partition 3 runs exponents of 2 to 11 bits, charged 5,099 to 6,
 dispatch and refunded at least 2,239 of them. Partitions 0 to 2 take 2 to 41 bits for 70% of
 their jobs and 60 to 159 bits for the others. Read data starts 2 to 12 cycles after its address
 is taken. The run fails when a ring holds fewer than five rung descriptors unfetched, or a record
-waits more than 100 cycles to be consumed, and also when a charge of partition 3 leaves the range
-above.
+waits more than 100 cycles to be consumed, and when a charge of partition 3 leaves 5,099 to 6,331
+or a refund falls below 2,239. The base quantum is the reset value, 4,096.
 
 The shares are taken from ``BUSY`` read at cycles 100,000 and 3,100,000, and each must be within
 5% of its weight's share. The rise of each ``BUSY`` over the window must match the cycles the
@@ -470,7 +472,8 @@ Formal proofs
 -------------
 
 Each proof is a SymbiYosys task on a harness whose neighbours are free inputs that keep to their
-handshakes and whose management settings are free constants. ``make formal`` runs every task of
+handshakes and whose management settings are free constants, except in ``sched``, whose weights
+are 1, 2 and 3 and whose base quantum is 4. ``make formal`` runs every task of
 ``sched``, ``qmgr`` and ``keystore`` side by side, prints each task's mode, depth, result and wall
 time, and fails once all have run if any task failed, was undecided or ran past
 ``FORMAL_TIMEOUT`` (1,200 s). ``make formal-<unit>`` runs one unit and ``make
@@ -495,24 +498,35 @@ Task                 Size                                                  Metho
 ``keystore`` claim   as ``own``, 2 partitions                              k-induction, depth 4
 ===================  ====================================================  =========================
 
-- ``sched`` prove: a deficit never falls below minus one largest cost, a deficit plus the charges
-  of its partition's jobs in flight never exceeds the quantum plus those charges at the last
-  step (``credit_bound``), a refund is absorbed exactly when its job was in flight at a step that
-  found the partition's deficit not negative (``refund_absorbed_by_rule``), every deficit follows
-  the step, the idle cap, the charge and the refund unless absorbed (``next_deficit_by_rule``),
-  nothing of a partition is charged or refunded in a cycle in which it holds nothing or in the cap
-  cycle after it (``quiet_when_drained``), the cap loads the quantum it compared and never raises
-  a deficit (``cap_sets_quantum``, ``cap_lowers``), and a step with no refund into the deficit, or
-  a cycle with the partition holding nothing two cycles before, leave the deficit at most the
-  quantum. Round robin
-  passes a waiting partition at most twice and picks the first candidate after its last pick.
-  Dispatch is on phase 0, one a cycle, and never puts a second half on its first half's core. A
-  generation request goes from its queue head to its partition's free context by the hand-over
-  alone (``request_handed_once``), never to a core, its sub-jobs are dispatched only while it is
-  held, and every dispatch charges the job's cost (``charged_at_dispatch``).
+- ``sched`` prove, for the deficits:
+
+  - a deficit never falls below minus one largest cost (``deficit_bounded``);
+  - a deficit plus the charges of its partition's jobs in flight never exceeds the quantum plus
+    those charges at the last step (``credit_bound``);
+  - a refund is absorbed exactly when its job was in flight at a step that found the partition's
+    deficit not negative (``refund_absorbed_by_rule``);
+  - every deficit follows the step, the idle cap, the charge and the refund unless absorbed, with
+    the steps, the partitions that hold nothing, the charges and the refunds taken from the
+    scheduler (``next_deficit_by_rule``);
+  - nothing of a partition is charged or refunded in a cycle in which it holds nothing or in the
+    idle cap's cycle after it (``quiet_when_drained``);
+  - the idle cap loads the quantum of its compare cycle and never raises a deficit
+    (``cap_sets_quantum``, ``cap_lowers``), which with the harness's fixed quantum is the current
+    one;
+  - a step with no refund into the deficit leaves it at most the quantum
+    (``step_within_quantum``), and so does a cycle two cycles after one in which the partition
+    held nothing (``drained_within_quantum``).
+
+  For the pick, round robin passes a waiting partition at most twice and picks the first
+  candidate after its last pick. Dispatch is on phase 0, one a cycle, and never puts a second
+  half on its first half's core. A generation request goes from its queue head to its
+  partition's free context by the hand-over alone (``request_handed_once``), never to a core, its
+  sub-jobs are dispatched only while it is held, and every dispatch charges the job's cost
+  (``charged_at_dispatch``).
 - ``sched`` cover: a debt, a deficit above its quantum, an absorbed refund, a plain job's refund
-  in the cycle of a step that finds its partition in credit, the idle cap, a
-  request handed over, its sub-job on a core, a second half, a partition passed over twice.
+  in the cycle of a step that finds its partition's deficit not negative, the idle cap, a request
+  handed over, its sub-job on a core, a second half, two newly backlogged partitions beside a
+  waiting sub-job, a partition passed over twice.
 - ``qmgr`` local: ``SQ_HEAD`` steps by one, no completion follows a reset, AXI addresses are held
   until ready, read bursts are at most 16 beats and stay inside a 4 KiB page.
 - ``qmgr`` once: a completion finds its entry accepted and not completed
@@ -604,6 +618,9 @@ Limits of the proofs
   The first ring record comes at step 32 (``reach``).
 - PDR does not close ``aw_burst_length``, which ``once`` proves instead. ``local``, ``order``,
   ``reach`` and ``cover`` use one window a partition to stay within the time-out.
+- The ``sched`` harness never changes a quantum, so the quantum of a step and that of the idle
+  cap's compare are always equal there. Quantum changes are exercised by ``test_idle_weight``
+  alone.
 - A scheduler request with entropy words could be rejected as it is handed over, so the harness
   keeps requests to none, and no scheduler assertion states this.
 - In ``zero`` the frame phase is free, so a zeroization (about 90 cycles on the real frame) ends
@@ -915,10 +932,10 @@ when all of the following hold for its log:
 Any other failed check, failed assertion, watchdog or missing closing line fails the suite, and
 so do a build error, a missing tool, a missing log and a known failure that passes.
 
-The list holds ``test-top-small-fair_rounds``, whose partition of weight 1 gets 5.89% less than
+The list holds ``test-top-small-fair_rounds``, whose partition of weight 1 gets 5.97% less than
 its share, because one 512-bit Miller-Rabin round (60,968 core cycles) is larger than 5% of that
 share. It fails one check, "a share is more than 5% from its weight's share". The list also
-holds ``test-sched-fair-staged``, whose partition of weight 8 gets 31.9% less than its share when
+holds ``test-sched-fair-staged``, whose partition of weight 8 gets 32.4% less than its share when
 its jobs are handed over one at a time (review case L26), with one check of the same message. Outside CI, the ``read`` task of
 ``make formal-qmgr-completion`` fails, and so do ``fair_private_rsa2048`` and ``fair_private_p256``
 of ``make perf-fair-private``, whose shares miss 5% because one signature (513,577 or 890,124

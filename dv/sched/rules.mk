@@ -26,7 +26,7 @@ test-sched-one-core:
 	@$(call sched_sim,dv/sched/sched_one_core.f,sim_one_core,4)
 
 # Fairness with the weight-8 partition's jobs handed over one at a time. Its queue runs empty
-# after each dispatch while it holds cores and has credit, and it gets 0.363 of the core cycles
+# after each dispatch while it holds cores and has credit, and it gets 0.361 of the core cycles
 # against its share of 0.533. It runs as a known failure.
 .PHONY: test-sched-fair-staged
 SCHED_KNOWN_FAILING := test-sched-fair-staged

@@ -292,7 +292,7 @@ test-top: test-top-half_bits-modexp_window_caps
 test-top-full: test-top-half_bits-modexp_window
 
 # The fairness mix of the two-core build with private 512-bit Miller-Rabin rounds. Partition 0,
-# of weight 1, holds 5.89% less than its share, because one round of 60,968 core-cycles is more
+# of weight 1, holds 5.97% less than its share, because one round of 60,968 core-cycles is more
 # than its quantum can even out over the window. It runs as a known failure.
 TOP_KNOWN_FAILING += test-top-small-fair_rounds
 KNOWN_MESSAGE_test-top-small-fair_rounds := a share is more than 5% from its weight's share
