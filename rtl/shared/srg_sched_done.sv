@@ -70,6 +70,7 @@ module srg_sched_done
   localparam int unsigned NumParts = CFG.num_partitions;
   localparam int unsigned NumEntries = CFG.num_cores;
   localparam int unsigned PartW = clog2_min1(NumParts);
+  localparam int unsigned CoreW = clog2_min1(NumCores);
 
   function automatic core_id_t lowest_core(logic [NumCores-1:0] request);
     core_id_t pick = '0;
@@ -166,12 +167,13 @@ module srg_sched_done
     refund_o = '0;
     if (complete_go) begin
       refund_valid_o = 1'b1;
-      refund_absorbed_o = crt_absorbed_q[complete_entry] || step_capped_i[PartW'(record.job.part)];
+      refund_absorbed_o = crt_absorbed_q[CoreW'(complete_entry)]
+          || step_capped_i[PartW'(record.job.part)];
       refund_part_o = record.job.part;
       refund_o = $signed({2'b00, record.job.cost}) - $signed({2'b00, record.used});
     end else if (done_go && done_run.half == HALF_NONE) begin
       refund_valid_o = 1'b1;
-      refund_absorbed_o = run_absorbed_q[done_core] || step_capped_i[PartW'(done_run.part)];
+      refund_absorbed_o = run_absorbed_q[CoreW'(done_core)] || step_capped_i[PartW'(done_run.part)];
       refund_part_o = done_run.part;
       refund_o = $signed({2'b00, done_run.charge}) - $signed({2'b00, done_report.used});
     end
