@@ -164,7 +164,7 @@ it runs outside CI, in which case the long target is named.
        Miller-Rabin round); ``make test`` runs ``test-top-small-fair_rounds`` (``fair_rounds``)
        as a known failure: the mix of ``perf-fair`` on the two-core build with a private 512-bit
        round in place of each 2,048-bit job, shares within 5% over 3 million cycles. At commit
-       3e9deb7 it gives partition 0 a share 5.97% below its weight's. Outside CI, ``perf-fair``
+       ed38c79 it gives partition 0 a share 5.97% below its weight's. Outside CI, ``perf-fair``
        runs the mix of the default build, which holds no Miller-Rabin round.
    * - 21
      - The listed RSA-4096 record took 69 slots, so only seven keys fit.
@@ -587,7 +587,7 @@ it runs outside CI, in which case the long target is named.
      - The quantum step counts a partition as waiting only while a job of it is at the head of its
        queue. A partition of weight 8 whose next job is handed over 10 cycles after each of its
        dispatches has credit but no head when the others are in debt, so the step comes and it
-       gets 0.361 of the core cycles against its share of 0.533 (at commit 3e9deb7).
+       gets 0.361 of the core cycles against its share of 0.533 (at commit ed38c79).
      - moderate
      - Open. No fix is in the design. ``perf-fair``, whose partitions keep their rings full
        through the queue manager, meets 5% at weights 1, 2, 4 and 8.
@@ -626,7 +626,7 @@ it runs outside CI, in which case the long target is named.
        holds nothing and the idle cap takes the excess.
      - moderate
      - Open. No fix is in the design. A backlogged partition is owed these refunds in full.
-       ``make perf-fair-public`` and ``make perf-fair`` meet 5% at commit 3e9deb7 (README,
+       ``make perf-fair-public`` and ``make perf-fair`` meet 5% at commit ed38c79 (README,
        Release runs).
      - ``perf-fair-public``, ``perf-fair`` (outside CI)
    * - R3-1

@@ -361,7 +361,7 @@ Generation time
 testbenches and prints, for every RSA generation, its cycles from the hand-over to the free
 context, the cycles with a sub-job out, the cycles the cores reported, the executor's cycles and
 the candidates drawn. The top-level testbench offers an entropy word in 3 of 4 cycles on average.
-No draw yielded in the run below (``make test-top-small-kg_rsa_e65537`` at commit 3e9deb7), so
+No draw yielded in the run below (``make test-top-small-kg_rsa_e65537`` at commit ed38c79), so
 entropy was never the limit.
 
 .. list-table::

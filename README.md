@@ -113,33 +113,33 @@ Every figure below names the make target that measured it.
 | --- | --- | --- | --- |
 | 1,024-bit Montgomery product, 8 PEs | at most 170 cycles | 164 cycles | `make test-mmul` |
 | 4,096-bit Montgomery product, 8 PEs | at most 2,300 cycles | 2,096 cycles | `make test-mmul` |
-| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit 3e9deb7 | `make perf-sign` |
-| Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0684, 0.1348, 0.2674, 0.5294 (+2.55%, +1.12%, +0.29%, -0.74% of the weighted share), at commit 3e9deb7 | `make perf-fair` |
-| The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1629, 0.3005, 0.4835 (-20.46%, +22.19%, +12.70%, -9.34% of the weighted share). P-256: 0.1060, 0.2252, 0.2622, 0.4066 (+58.95%, +68.90%, -1.68%, -23.76%). Miller-Rabin rounds met: 0.0697, 0.1338, 0.2689, 0.5277 (+4.54%, +0.32%, +0.83%, -1.06%). At commit 3e9deb7 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
-| Shares for weights 1:2:4:8 over 3 million cycles with the weight-8 partition's ring holding only 512-bit public exponentiations with exponents of 2 to 11 bits (charged 5,099 to 6,331 cycles, refunded at least 2,239), beside 512-bit exponentiations of 2 to 159 bits, shares from `BUSY` | within 5% | 0.0669, 0.1333, 0.2666, 0.5333 (+0.32%, -0.06%, -0.03%, -0.01%), at commit 3e9deb7. The design of commit fbf7df5 gave 0.0713, 0.1425, 0.2850, 0.5012 (+6.99%, +6.89%, +6.86%, -6.03%) | `make perf-fair-public` |
-| Light-load job start after the first core frees | at most 200 cycles | every one of 72 light-load jobs of `perf-fair` within the bound, the latest 8 cycles after the first core freed; behind a partition whose backlog is fetched through its ring (`light_fetch_*`), 6 to 8 cycles on the minimum build and 4 to 6 on the default build; beside a partition that runs a key generation alone (`light_generation`), 3 to 8 cycles on the minimum build and 3 to 5 on the default build; all at commit 3e9deb7 | `make perf-fair`, `make test-top` |
-| Victim results and share with a flooding partition | results and share unchanged | victim results identical with and without the flood (448 checks); victim share 0.4756 of 0.5 (-4.87%), within the test's tolerance of 5%, at commit 3e9deb7 | `make perf-flood` |
+| RSA-2048 CRT signatures per second, four partitions, blinding and verify on | at least 700 | 724.4 (32 signatures in 4,240,673 cycles; 721.4 after the first four completions), at commit ed38c79 | `make perf-sign` |
+| Shares for weights 1:2:4:8 over 3 million cycles, on a mix of RSA-512 signatures and public exponentiations of 512 to 2,048 bits with exponents of 17, 64 and 128 bits (no job holds a core above 26,406 cycles, and an RSA-512 signature holds 46,666 over its two halves) | within 5% | 0.0684, 0.1348, 0.2674, 0.5294 (+2.55%, +1.12%, +0.29%, -0.74% of the weighted share), at commit ed38c79 | `make perf-fair` |
+| The same with private jobs added to that mix, one kind in each test: RSA-2048 CRT signatures, ECDSA P-256 signatures, private 512-bit Miller-Rabin rounds | within 5% | missed with signatures. RSA-2048: 0.0530, 0.1629, 0.3005, 0.4835 (-20.46%, +22.19%, +12.70%, -9.34% of the weighted share). P-256: 0.1060, 0.2252, 0.2622, 0.4066 (+58.95%, +68.90%, -1.68%, -23.76%). Miller-Rabin rounds met: 0.0697, 0.1338, 0.2689, 0.5277 (+4.54%, +0.32%, +0.83%, -1.06%). At commit ed38c79 | `make perf-fair-private` (`perf-fair-private-rsa2048`, `-p256`, `-rounds`) |
+| Shares for weights 1:2:4:8 over 3 million cycles with the weight-8 partition's ring holding only 512-bit public exponentiations with exponents of 2 to 11 bits (charged 5,099 to 6,331 cycles, refunded at least 2,239), beside 512-bit exponentiations of 2 to 159 bits, shares from `BUSY` | within 5% | 0.0669, 0.1333, 0.2666, 0.5333 (+0.32%, -0.06%, -0.03%, -0.01%), at commit ed38c79. The design of commit fbf7df5 gave 0.0713, 0.1425, 0.2850, 0.5012 (+6.99%, +6.89%, +6.86%, -6.03%) | `make perf-fair-public` |
+| Light-load job start after the first core frees | at most 200 cycles | every one of 72 light-load jobs of `perf-fair` within the bound, the latest 8 cycles after the first core freed; behind a partition whose backlog is fetched through its ring (`light_fetch_*`), 6 to 8 cycles on the minimum build and 4 to 6 on the default build; beside a partition that runs a key generation alone (`light_generation`), 3 to 8 cycles on the minimum build and 3 to 5 on the default build; all at commit ed38c79 | `make perf-fair`, `make test-top` |
+| Victim results and share with a flooding partition | results and share unchanged | victim results identical with and without the flood (448 checks); victim share 0.4756 of 0.5 (-4.87%), within the test's tolerance of 5%, at commit ed38c79 | `make perf-flood` |
 | Private RSA operations of one size take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | equal over 50 keys at 512 bits, with e = 3, 2^32 - 5 and 65537 in turn (first half 20,363, second half 26,303, import 113,223) | `make test-core` |
-| The same at 2,048 and 4,096 bits | at least 50 keys and messages | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, with e = 3, 2^32 - 5 and 65537 in turn, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit 3e9deb7. Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit 3e9deb7 | `make test-core-keys-full`, `make test-core-full` |
-| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit 3e9deb7 | `make test-core-ecc-full` |
-| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit 3e9deb7 | `make test-divstep-long` |
+| The same at 2,048 and 4,096 bits | at least 50 keys and messages | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, with e = 3, 2^32 - 5 and 65537 in turn, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit ed38c79. Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit ed38c79 | `make test-core-keys-full`, `make test-core-full` |
+| Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit ed38c79 | `make test-core-ecc-full` |
+| Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit ed38c79 | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.6% of lines (2,556/2,618), 98.6% of branches (1,734/1,758), 52 of 52 cover points, at commit 419619d | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run inside a core's multiplier, into its quotient unit (0.020 to 0.051 ns), and from a key store grant register to the key generator's executor (0.049 ns); no path of the scheduler is among the 16 latest; 1,204,816 cells, 129,476 registers, 22.6 mm², at commit 3e9deb7 | `make synth` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run inside a core's multiplier, into its quotient unit (0.020 to 0.051 ns), and from a key store grant register to the key generator's executor (0.049 ns); no path of the scheduler is among the 16 latest; 1,204,816 cells, 129,476 registers, 22.6 mm², at commit ed38c79 | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124,140 cells, at commit f76c540 | `make synth-mmul` |
-| Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.23 ns beyond it (synthesis estimate), the latest path from the frame phase input to the deficit registers; 51,986 cells, 5,845 registers, at commit 3e9deb7 | `make synth-sched SYNTH_MARGIN=0.5` |
+| Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.23 ns beyond it (synthesis estimate), the latest path from the frame phase input to the deficit registers; 51,986 cells, 5,845 registers, at commit ed38c79 | `make synth-sched SYNTH_MARGIN=0.5` |
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets 96 MHz but misses the 0.5 ns margin by 0.06 ns (estimate of the layout) on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, whose delays the unit's own constraints set; 127,742 cells, 10,470 registers, at commit 3a344be | `make synth-keystore SYNTH_MARGIN=0.5` |
 | Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 106,486 cells, 14,023 registers, at commit bdd5482 | `make synth-qmgr SYNTH_MARGIN=0.5` |
-| Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs; so are the light-load rule's holds (a newly backlogged partition holds no core and no CRT entry, and no arrival marks a partition with a key generation in progress) and the deficit rules (every deficit against a model of the step, the idle cap, the charge and the refund unless absorbed, the absorption of refunds, and the bound of a deficit by its quantum and the charges in flight at the last step), at commit 3e9deb7 | `make formal-sched` |
+| Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs; so are the light-load rule's holds (a newly backlogged partition holds no core and no CRT entry, and no arrival marks a partition with a key generation in progress) and the deficit rules (every deficit against a model of the step, the idle cap, the charge and the refund unless absorbed, the absorption of refunds, and the bound of a deficit by its quantum and the charges in flight at the last step), at commit ed38c79 | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (Test plan, section Completion bound of the queue manager) | `make formal-qmgr-completion` |
-| RSA-512 key generation, two-core build, fixed seed | | 443,451 cycles, of which a sub-job was out for 433,340 (433,136 on cores), 25 candidates drawn, at commit 3e9deb7 | `make test-top-small-kg_rsa_e65537` |
-| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,782,771 and 20,838,109 cycles, 8 candidates each, at commit 3e9deb7 | `make test-top-keygen-long` |
-| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096; all at commit 3e9deb7 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
-| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit 3e9deb7: 681,655 cells and 11 SRAM macros on a 4.78 mm die, all 682,172 nets routed, 0 router DRC, power grid connected, slow corner setup +0.268 ns and hold +0.552 ns, fast corner setup +2.817 ns and hold +0.310 ns; 15 minutes on four processors | `make pnr PNR_CORES=4` |
-| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit 3e9deb7: routed against synthesized, register by register (30 s), and synthesized against RTL with unknown RTL values as don't-care (1,262 s), 1,296 s in all | `make pnr-equiv` |
-| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit 3e9deb7 (27 checks each) | `make pnr-gate` |
-| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit 3e9deb7 | `make pnr-reset-check` |
+| RSA-512 key generation, two-core build, fixed seed | | 443,451 cycles, of which a sub-job was out for 433,340 (433,136 on cores), 25 candidates drawn, at commit ed38c79 | `make test-top-small-kg_rsa_e65537` |
+| RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,782,771 and 20,838,109 cycles, 8 candidates each, at commit ed38c79 | `make test-top-keygen-long` |
+| A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096; all at commit ed38c79 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
+| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit ed38c79: 681,655 cells and 11 SRAM macros on a 4.78 mm die, all 682,172 nets routed, 0 router DRC, power grid connected, slow corner setup +0.268 ns and hold +0.552 ns, fast corner setup +2.817 ns and hold +0.310 ns; 19 minutes on four processors beside the other release runs | `make pnr PNR_CORES=4` |
+| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit ed38c79: routed against synthesized, register by register (39 s), and synthesized against RTL with unknown RTL values as don't-care (1,319 s), 1,361 s in all | `make pnr-equiv` |
+| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit ed38c79 (27 checks each) | `make pnr-gate` |
+| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit ed38c79 | `make pnr-reset-check` |
 | Key store split into units proved equal to its single-module form | proved | proved sequentially, registers free, at the default build, for the split of commit ff9e4d6 against commit 527d1a5, in 716 s of proof and 13 minutes in all at 3.2 GB, run at commit 4f3edba. The claim-cycle change of commit 3a344be (review case L21), made after the split and kept since, is covered by the key store's tests and proofs and not by this check | `make equiv-keystore-split` | proved, at commit 4f3edba, for the split of commit ff9e4d6 against commit 527d1a5; the later claim-cycle change (review case L21) is covered by tests and proofs | 754 s |
 
 Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
@@ -159,34 +159,33 @@ cycles (`make test-divstep`).
 
 ## Release runs
 
-Every release run below was made on commit 3e9deb7, the design with the deficit rules of the
-design review's cases L27 and L28. Later commits change the scheduler's proof harness, documents and test
-comments only. Wall times are those of runs that shared eight processors with each other and with
-the other release runs.
+Every release run below was made on commit ed38c79, the design with the deficit rules of the
+design review's cases L27 and L28. Later commits change documents only. Wall times are those of
+runs that shared eight processors with each other.
 
 | Target | Result | Wall time |
 | --- | --- | --- |
-| `make perf-sign` | passed, 724.4 signatures a second | 455 s |
-| `make perf-fair` | passed, every share within 5%, 72 light-load jobs within the bound | 332 s |
-| `make perf-fair-public` | passed, every share within 0.4% of its weight's share | 245 s |
-| `make perf-fair-private` | failed as listed (Known issues): the RSA-2048 and P-256 mixes miss 5%, the Miller-Rabin mix meets it | 1,016 s |
-| `make test-core-full` | passed, 3,938 checks | 1,011 s |
-| `make test-core-keys-full` | passed, 50 keys at each of 2,048 and 4,096 bits with e = 3, 2^32 - 5 and 65537 in turn, 47,700 checks | 1,800 s |
-| `make test-core-ecc-full` | passed, 423 of 423 jobs | 2,220 s |
-| `make test-divstep-long` | passed, 101 checks | 2 s |
-| `make test-top-keygen-long` | passed, 7 tests | 3,139 s |
-| `make test-top-keygen-full` | passed, 13 tests and the model's checks | 573 s |
-| `make test-top-ecc-full` | passed, 19 tests on P-256, P-384, P-521 and X25519 and the model's checks | 2,670 s |
-| `make test-top-full` | passed, 86 simulator tests (`part_reset_pair_sweep` on the two-core, one-core and default builds among them) and the 21 tests of the top level's Verilator coverage set | 3,800 s |
-| `make test-top-sweep` | passed, 85 tests (17 on each of the min, layout, two_pe, half_bits and default builds) | 3,074 s |
+| `make perf-sign` | passed, 724.4 signatures a second | 415 s |
+| `make perf-fair` | passed, every share within 5%, 72 light-load jobs within the bound | 331 s |
+| `make perf-fair-public` | passed, every share within 0.4% of its weight's share | 258 s |
+| `make perf-fair-private` | failed as listed (Known issues): the RSA-2048 and P-256 mixes miss 5%, the Miller-Rabin mix meets it | 895 s |
+| `make test-core-full` | passed, 3,938 checks | 1,012 s |
+| `make test-core-keys-full` | passed, 50 keys at each of 2,048 and 4,096 bits with e = 3, 2^32 - 5 and 65537 in turn, 47,700 checks | 1,765 s |
+| `make test-core-ecc-full` | passed, 423 of 423 jobs | 1,974 s |
+| `make test-divstep-long` | passed, 101 checks | 1 s |
+| `make test-top-keygen-long` | passed, 7 tests | 3,279 s |
+| `make test-top-keygen-full` | passed, 13 tests and the model's checks | 566 s |
+| `make test-top-ecc-full` | passed, 19 tests on P-256, P-384, P-521 and X25519 and the model's checks | 2,955 s |
+| `make test-top-full` | passed, 86 simulator tests (`part_reset_pair_sweep` on the two-core, one-core and default builds among them) and the 21 tests of the top level's Verilator coverage set | 3,160 s |
+| `make test-top-sweep` | passed, 85 tests (17 on each of the min, layout, two_pe, half_bits and default builds) | 3,114 s |
 | `make coverage`, `make formal`, `make mutants` | run by `.ci/run` (Known issues, CI entry) | |
-| `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it | 1,138 s |
+| `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it | 1,125 s |
 | `make synth-sched SYNTH_MARGIN=0.5` | passed, 0.23 ns beyond the margin | under a minute |
-| `make pnr PNR_CORES=4` | passed, both corners met | 884 s |
-| `make pnr-equiv` | proved | 1,296 s |
+| `make pnr PNR_CORES=4` | passed, both corners met | 1,135 s |
+| `make pnr-equiv` | proved | 1,361 s |
 | `make pnr-gate` | passed on the routed and the synthesized netlist, 27 checks each | under 15 s each |
 | `make pnr-reset-check` | passed on the routed and the synthesized netlist | under 20 s each |
-| `make pnr-gds` | GDS written | 212 s |
+| `make pnr-gds` | GDS written | 364 s |
 | `make pnr-drc` | not run (Known issues) | |
 | `make equiv-keystore-split` | proved, at commit 4f3edba, for the split of commit ff9e4d6 against commit 527d1a5; the later claim-cycle change (review case L21) is covered by tests and proofs | 754 s |
 
@@ -198,7 +197,7 @@ the other release runs.
 - `make pnr` fails when make itself runs parallel jobs (`make -j4 pnr`), because the flow's own
   makefile then stops on a floorplan constraint file that no rule has made yet. It is run without
   `-j`, and `PNR_CORES` sets the tools' threads.
-- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it (commit 3e9deb7)
+- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it (commit ed38c79)
   only at high effort. At the default effort the design of commit b11b3a0 missed the margin by 0.41 ns, so
   0.09 ns of it was left, on paths from the cores' operand RAM macros to the RSA sequencer's
   exponent scan and digit registers and on the validator's window check. The estimate moves by
@@ -209,11 +208,11 @@ the other release runs.
   constraints assume. In the layout and the full synthesis that path meets its margin.
 - The layout repairs setup to 0.25 ns and hold to 0.3 ns, and repairs once more after detailed
   routing on extracted wires (`pnr/config.mk`). The hold margin cost 61,097 hold buffers in the
-  layout of commit 3e9deb7. It was chosen because a margin of 0.2 ns, before the repair on
+  layout of commit ed38c79. It was chosen because a margin of 0.2 ns, before the repair on
   extracted wires existed, left a fast-corner hold miss of 0.10 ns. A smaller margin with that
   repair has not been tried.
 - The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`). In
-  the layout of commit 3e9deb7, by the report step of `make pnr`, the registers' clock arrives
+  the layout of commit ed38c79, by the report step of `make pnr`, the registers' clock arrives
   between 1.488 and 1.595 ns at the slow corner and between 0.740 and 0.860 ns at the fast corner.
   Both reference pins lie inside that range: at the slow corner they arrive at 1.586 and 1.541 ns
   (0.098 and 0.053 ns after the earliest register, 0.009 and 0.054 ns before the latest), and at the
@@ -246,25 +245,25 @@ the other release runs.
   5,893 cycles after its request, so the bound itself was not measured there.
 - `test-top-small-fair_rounds`, the fairness run with a private 512-bit Miller-Rabin round in
   place of each RSA-2,048 job, fails: the partition of weight 1 gets 5.97% less than its share
-  (commit 3e9deb7), because one such round (60,968 core cycles) is more than 5% of that share. It
+  (commit ed38c79), because one such round (60,968 core cycles) is more than 5% of that share. It
   runs in `make test` as a known failure. `perf-fair`'s mix has no Miller-Rabin round.
 - `test-sched-fair-staged`, the scheduler testbench's fairness run at weights 1, 2, 4 and 8 with the
   weight-8 partition's jobs handed over one at a time, 10 cycles after each of its dispatches,
   fails: over 2 million cycles that partition gets 0.361 of the core cycles against its share of
-  0.533 (32.4% less), and the others 0.092, 0.183 and 0.365 (about 37% more), at commit 3e9deb7. It runs in `make
+  0.533 (32.4% less), and the others 0.092, 0.183 and 0.365 (about 37% more), at commit ed38c79. It runs in `make
   test` as a known failure. The quantum step counts a partition as waiting only while a job of it
   is at the head of its queue, so a partition whose next job is still being staged misses it.
   `perf-fair`, whose partitions keep their rings full through the queue manager, meets 5%, and the
   testbench's `fairness` keeps every queue filled (Design review, case L26). The flooding run's
   victim, whose jobs are staged the same way, gets 0.4756 of the cores beside an equal flooding
-  partition (-4.87% against one half, `make perf-flood` at commit 3e9deb7), inside the test's 5%
+  partition (-4.87% against one half, `make perf-flood` at commit ed38c79), inside the test's 5%
   but closer to it than the 0.4894 of the design before the deficit change (commit 1b89572).
 - The refunds of jobs that were in flight at a quantum step that found their partition in debt
   are added to the deficit whole (Design review, case L28). A backlogged partition is owed them,
   but a partition with no job at the head of its queue at that step keeps up to those refunds
   above what charging by use would leave it, until the next quantum step sets its deficit to the
   quantum or it holds nothing and the idle cap takes the excess. `perf-fair` and
-  `perf-fair-public` meet 5% at commit 3e9deb7. No test measures the size of such an excess.
+  `perf-fair-public` meet 5% at commit ed38c79. No test measures the size of such an excess.
 - No simulation test is built to reach the refund of a plain job in the cycle of a quantum step
   that finds its partition's deficit not negative, and the testbench has no cover of it, so only
   `make formal-sched` (`refund_absorbed_by_rule`, `next_deficit_by_rule`) is known to check that
@@ -272,7 +271,7 @@ the other release runs.
   and base quantum. The only quantum change tested is `test_idle_weight`'s raise of a weight from
   1 to 8 after a refund and its return 20 cycles later, under the assertions `cap_lowers`,
   `idle_within_quantum` and `step_within_quantum`.
-- `make perf-fair-private` fails at commit 3e9deb7, because with RSA-2048 or P-256 signatures in
+- `make perf-fair-private` fails at commit ed38c79, because with RSA-2048 or P-256 signatures in
   the mix the shares miss 5%. With RSA-2048 signatures the partition of weight 1 gets 20.46% less
   than its share and the partition of weight 2 22.19% more. With P-256 signatures the partitions
   of weights 1 and 2 get 58.95% and 68.90% more and the partition of weight 8 23.76% less. One
