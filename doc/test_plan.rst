@@ -995,10 +995,11 @@ Target outside CI             Runs
 ``test-top-keygen-full``      ``kg_p384``, ``kg_p521``, ``keygen_smoke``
 ``test-top-keygen-long``      ``kg_long_*`` and ``kg_light_load*_long`` on the default build
 ``test-top-sweep``            ``TOP_TESTS_SWEEP`` on min, layout, two_pe, half_bits and default
-``perf-sign``, ``perf-fair``  535 s and 368 s of wall time at commit b11b3a0, on a machine shared
+``perf-sign``, ``perf-fair``  415 s and 331 s of wall time at commit ed38c79, on a machine shared
                               with the other release runs (the README's release runs)
 ``perf-fair-private``         ``fair_private_*`` on the default build, 5 to 12 minutes of processor time each
-``perf-fair-public``          ``fair_public`` on the default build
+``perf-fair-public``          ``fair_public`` on the default build, 258 s of wall time at commit
+                              ed38c79 beside the other release runs
 ``formal-qmgr-completion``    the stage bounds of the queue manager
 ``equiv-keystore-split``      the key store proved equal to its single-module form
 ``mutant-proof-M036``         run by ``make mutants`` when its row survives

@@ -198,8 +198,8 @@ runs that shared eight processors with each other.
   makefile then stops on a floorplan constraint file that no rule has made yet. It is run without
   `-j`, and `PNR_CORES` sets the tools' threads.
 - `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it (commit ed38c79)
-  only at high effort. At the default effort the design of commit b11b3a0 missed the margin by 0.41 ns, so
-  0.09 ns of it was left, on paths from the cores' operand RAM macros to the RSA sequencer's
+  only at high effort. At the default effort the design of commit b11b3a0 missed the margin by
+  0.41 ns, so 0.09 ns of it was left, on paths from the cores' operand RAM macros to the RSA sequencer's
   exponent scan and digit registers and on the validator's window check. The estimate moves by
   up to 0.4 ns between changes and by up to 0.8 ns between a unit alone and the whole design, so
   the margin is thin.
