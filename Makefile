@@ -245,11 +245,13 @@ synth: $(BUILD)/lists/srg_top.elab.f
 
 # LAYOUT
 # The layout build (one core, two partitions) is synthesized against the same constraints as the
-# default build and taken through the stock flow on IHP SG13G2 to routing. The summary is printed
-# and kept in build/pnr/summary.txt, and the target fails unless every net is routed with no
-# router DRC violation and no negative setup or hold slack at either corner. The summary also
-# gives the earliest and latest clock sink at each corner and the tree's arrival at the reference
-# pins of the port delays, and the target fails when they are missing.
+# default build and taken through the stock flow on IHP SG13G2 to routing. It holds every unit of
+# the engine, with one core of each unit's kind. The summary is printed and kept in
+# build/pnr/summary.txt, and the layout fails unless every net is routed with no router DRC
+# violation and no negative setup or hold slack at either corner. The summary also gives the
+# earliest and latest clock sink at each corner and the tree's arrival at the reference pins of the
+# port delays, and the layout fails when they are missing. `make pnr` then runs the sign-off checks
+# of the layout in turn (pnr-checks) and fails on the first that fails.
 PNR_DIR     := $(BUILD)/pnr
 PNR_CFG      = $(call cfg_literal,layout)
 PNR_NETLIST := $(PNR_DIR)/synth/srg_top.v
@@ -266,9 +268,12 @@ $(PNR_NETLIST): $(call flat_files,rtl/srg_top.f) syn/srg_top.sdc | $(BUILD)/list
 	$(call synth_top,srg_top,$|,syn/srg_top.sdc,$(PNR_DIR)/synth,$(PNR_CFG),$(SRAM_MACROS),$(strip \
 	  $(SYNTH_UNITS)),$(PNR_STAGES))
 
-.PHONY: pnr pnr-flow pnr-report pnr-equiv
-pnr: $(PNR_NETLIST)
-	rm -rf $(PNR_DIR)/flow
+.PHONY: pnr pnr-layout pnr-flow pnr-report pnr-equiv pnr-checks
+pnr: pnr-layout
+	$(MAKE) --no-print-directory pnr-checks
+
+pnr-layout: $(PNR_NETLIST)
+	rm -rf $(PNR_DIR)/flow $(PNR_ROUTED)
 	$(call pnr_flow,pnr/config.mk,$<,$(PNR_DIR)/flow,$(PNR_STAGE))
 	$(MAKE) --no-print-directory pnr-report
 
@@ -288,6 +293,18 @@ pnr-report:
 # fails unless both proofs end with a pass.
 pnr-equiv: $(BUILD)/lists/srg_top.elab.f
 	$(call equiv_top,$(PNR_DIR)/equiv,srg_top,$<,$(PNR_CFG),$(PNR_NETLIST),$(PNR_ROUTED),$(PNR_STAGES),$(MACRO_MODELS))
+
+# Sign-off of a finished layout: the routed netlist proved equal to the RTL, and the top-level gate
+# test and the reset check on the synthesized and on the routed netlist, each in a folder of its
+# own below build/gate.
+pnr-checks:
+	test -s $(PNR_ROUTED) || { echo "pnr-checks: no $(PNR_ROUTED), make pnr-layout first"; exit 1; }
+	$(MAKE) --no-print-directory pnr-equiv
+	$(MAKE) --no-print-directory pnr-gate pnr-reset-check GATE_NETLIST=$(PNR_NETLIST) \
+	  GATE_DIR=$(BUILD)/gate/synth
+	$(MAKE) --no-print-directory pnr-gate pnr-reset-check GATE_NETLIST=$(PNR_ROUTED) \
+	  GATE_DIR=$(BUILD)/gate/routed
+	@echo "pnr: layout met, routed netlist proved equal to the RTL, gate test and reset check passed on the synthesized and the routed netlist"
 
 # The routed layout is finished by the flow, which writes the final DEF and merges the macros'
 # GDS into the design's with KLayout. The PDK's KLayout DRC deck then runs on the merged GDS in its
@@ -331,7 +348,7 @@ pnr-drc:
 # register values: reset values, a few register accesses and one public RSA_MODEXP whose result
 # Python computes. GATE_NETLIST picks another netlist of the layout build, such as the synthesized
 # one.
-GATE_DIR     := $(BUILD)/gate
+GATE_DIR     ?= $(BUILD)/gate
 GATE_NETLIST ?= $(PNR_ROUTED)
 GATE_SEED    ?= 1
 CELL_DIR      = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
