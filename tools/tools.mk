@@ -58,10 +58,13 @@ synth_top = mkdir -p $(4) && TMPDIR=/tmp SYNTH_STAGES_DIR=$(8) SYNTH_MARGIN=$(SY
 # with laypnr standing in for openroad. The flow's results, reports and logs go to WORKDIR. Two
 # hooks use laypnr's own commands: its estimates follow the extraction rules at every step
 # (set_extraction_rules_file), and repair_routed_timing repairs once more after detailed routing.
+# The flow's makefile always runs one job at a time, whatever -j the caller gave, because some of
+# its files (2_1_floorplan.sdc) are made by the rule of another file, and a parallel make asks for
+# them before that rule has run.
 PNR_CORES ?= 2
 ROUTER_HOOKS = LAYER_PARASITICS_FILE=$(abspath tools/router_rc.tcl) \
   POST_DETAIL_ROUTE_TCL=$(abspath tools/router_post_route.tcl)
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+pnr_flow = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(ROUTER_EXE) \
   $(ROUTER_HOOKS) NUM_CORES=$(PNR_CORES) $(4)
 
