@@ -264,16 +264,18 @@ PNR_KEEP     = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # The file list is written on every call, so it is an order-only prerequisite here. Otherwise
 # every call would synthesize again.
+# A netlist whose synthesis check failed is removed, so the next call synthesizes again.
 $(PNR_NETLIST): $(call flat_files,rtl/srg_top.f) syn/srg_top.sdc | $(BUILD)/lists/srg_top.elab.f
-	$(call synth_top,srg_top,$|,syn/srg_top.sdc,$(PNR_DIR)/synth,$(PNR_CFG),$(SRAM_MACROS),$(strip \
-	  $(SYNTH_UNITS)),$(PNR_STAGES))
+	rm -rf $@ $(PNR_STAGES)
+	( $(call synth_top,srg_top,$|,syn/srg_top.sdc,$(PNR_DIR)/synth,$(PNR_CFG),$(SRAM_MACROS),$(strip \
+	  $(SYNTH_UNITS)),$(PNR_STAGES)) ) || { rm -f $@; exit 1; }
 
 .PHONY: pnr pnr-layout pnr-flow pnr-report pnr-equiv pnr-checks
 pnr: pnr-layout
 	$(MAKE) --no-print-directory pnr-checks
 
 pnr-layout: $(PNR_NETLIST)
-	rm -rf $(PNR_DIR)/flow $(PNR_ROUTED)
+	rm -rf $(PNR_DIR)/flow $(PNR_ROUTED) $(PNR_DIR)/summary.txt $(PNR_DIR)/equiv $(BUILD)/gate
 	$(call pnr_flow,pnr/config.mk,$<,$(PNR_DIR)/flow,$(PNR_STAGE))
 	$(MAKE) --no-print-directory pnr-report
 
@@ -296,14 +298,19 @@ pnr-equiv: $(BUILD)/lists/srg_top.elab.f
 
 # Sign-off of a finished layout: the routed netlist proved equal to the RTL, and the top-level gate
 # test and the reset check on the synthesized and on the routed netlist, each in a folder of its
-# own below build/gate.
+# own below build/gate. The checks start only from a layout whose summary passes and whose flow
+# read the synthesized netlist that is there now, and the netlist is never synthesized again
+# between them.
 pnr-checks:
+	python3 pnr/check_summary.py $(PNR_DIR)/summary.txt > /dev/null
 	test -s $(PNR_ROUTED) || { echo "pnr-checks: no $(PNR_ROUTED), make pnr-layout first"; exit 1; }
+	cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v \
+	  || { echo "pnr-checks: $(PNR_NETLIST) is not the netlist of the layout"; exit 1; }
 	$(MAKE) --no-print-directory pnr-equiv
-	$(MAKE) --no-print-directory pnr-gate pnr-reset-check GATE_NETLIST=$(PNR_NETLIST) \
-	  GATE_DIR=$(BUILD)/gate/synth
-	$(MAKE) --no-print-directory pnr-gate pnr-reset-check GATE_NETLIST=$(PNR_ROUTED) \
-	  GATE_DIR=$(BUILD)/gate/routed
+	$(MAKE) --no-print-directory -o $(PNR_NETLIST) pnr-gate pnr-reset-check \
+	  GATE_NETLIST=$(PNR_NETLIST) GATE_DIR=$(BUILD)/gate/synth
+	$(MAKE) --no-print-directory -o $(PNR_NETLIST) pnr-gate pnr-reset-check \
+	  GATE_NETLIST=$(PNR_ROUTED) GATE_DIR=$(BUILD)/gate/routed
 	@echo "pnr: layout met, routed netlist proved equal to the RTL, gate test and reset check passed on the synthesized and the routed netlist"
 
 # The routed layout is finished by the flow, which writes the final DEF and merges the macros'

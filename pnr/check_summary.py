@@ -3,6 +3,7 @@ import sys
 
 CORNERS = ("slow", "fast")
 NETS = ("VDD", "VSS")
+CLOCK_MHZ = 96
 
 
 def main(path):
@@ -34,6 +35,19 @@ def main(path):
         elif grid.group(1) != "connected":
             misses.append(f"power grid {net} {grid.group(1)}")
 
+    period = 1000.0 / CLOCK_MHZ
+    clock = re.search(r"^clock clk_i period (\d+\.\d+) ns$", text, re.M)
+    if not clock:
+        misses.append("no clock period")
+    elif abs(float(clock.group(1)) - period) > 0.001:
+        misses.append(f"clock period {clock.group(1)} ns, not {period:.3f} ns")
+
+    check = re.search(r"^constraint check warnings (\d+)$", text, re.M)
+    if not check:
+        misses.append("no constraint check")
+    elif check.group(1) != "0":
+        misses.append(f"{check.group(1)} constraint check warnings")
+
     for corner in CORNERS:
         slack = re.search(
             rf"^corner {corner} setup slack (\S+) ns, hold slack (\S+) ns$", text, re.M
@@ -42,10 +56,14 @@ def main(path):
             misses.append(f"no slack at the {corner} corner")
             continue
         for kind, value in zip(("setup", "hold"), slack.groups()):
+            # A slack rounded to -0.000 is still negative, and one beyond the period means that
+            # no path was timed.
             if not re.fullmatch(r"-?\d+\.\d+", value):
                 misses.append(f"{kind} slack at the {corner} corner is {value}")
-            elif float(value) < 0:
+            elif value.startswith("-"):
                 misses.append(f"{kind} slack at the {corner} corner is {value} ns")
+            elif float(value) > period:
+                misses.append(f"{kind} slack at the {corner} corner is {value} ns, no path timed")
 
     for corner in CORNERS:
         for end in ("earliest", "latest"):
@@ -65,6 +83,7 @@ def main(path):
         return 1
     print(
         "pnr: every net routed, no router DRC violation, power grid connected, "
+        f"{CLOCK_MHZ} MHz clock, every port and endpoint constrained, "
         "no negative slack at either corner"
     )
     return 0

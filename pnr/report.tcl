@@ -104,6 +104,29 @@ foreach corner $::env(CORNERS) {
   lappend lines [format "corner %s setup slack %.3f ns, hold slack %.3f ns" $corner $setup $hold]
 }
 
+# CONSTRAINTS
+# The check lists ports without a minimum or a maximum delay, untimed endpoints, unclocked
+# registers and loops, one warning line each with the names below it, and leaves its file empty
+# when it finds nothing.
+set clock [get_clocks -quiet clk_i]
+if {$clock eq ""} {
+  lappend lines "clock clk_i missing"
+} else {
+  lappend lines [format "clock clk_i period %.4f ns" [get_property $clock period]]
+}
+set setup_file $::env(REPORTS_DIR)/check_setup.rpt
+check_setup -verbose > $setup_file
+set stream [open $setup_file]
+set setup_text [read $stream]
+close $stream
+set warnings [regexp -all -line {^Warning: } $setup_text]
+set unread [regexp -all -line {^(?!Warning: |\s+\S).+$} $setup_text]
+if {$unread > 0} {
+  lappend lines "constraint check unread ($unread lines in $setup_file)"
+} else {
+  lappend lines "constraint check warnings $warnings"
+}
+
 # CLOCK TREE ENDS
 # The port delays refer to two clock pins of the tree, named in the stage's constraints. Each
 # corner gives the earliest and latest sink and register and the arrival at every reference pin,

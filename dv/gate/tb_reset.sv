@@ -21,7 +21,7 @@ module tb_reset;
   always @(posedge clk_i) cycle <= cycle + 1;
 
   // DUT
-  // Every input but the clock and reset starts unknown and stays so through reset.
+  // Every input but the clock and reset is unknown through reset.
   logic                          apb_psel_i;
   logic                          apb_penable_i;
   logic                          apb_pwrite_i;
@@ -188,9 +188,15 @@ module tb_reset;
   output_record_t records[string];
   string order[$];
   int unsigned checks_done = 0;
+  bit probing_start = 1'b0;
+  int unsigned start_unknown = 0;
 
   function automatic void check_output(string name, string qualifier, bit unknown,
                                        logic qualifier_value);
+    if (probing_start) begin
+      if (unknown && qualifier == "") start_unknown++;
+      return;
+    end
     if (!records.exists(name)) begin
       records[name] = '{qualifier: qualifier, default: 0};
       order.push_back(name);
@@ -207,6 +213,42 @@ module tb_reset;
     end
   endfunction
 
+  // Every input but the clock and reset set to one value.
+  task automatic drive_inputs(logic value);
+    apb_psel_i = {$bits(apb_psel_i){value}};
+    apb_penable_i = {$bits(apb_penable_i){value}};
+    apb_pwrite_i = {$bits(apb_pwrite_i){value}};
+    apb_paddr_i = {$bits(apb_paddr_i){value}};
+    apb_pwdata_i = {$bits(apb_pwdata_i){value}};
+    apb_pstrb_i = {$bits(apb_pstrb_i){value}};
+    apb_pprot_i = {$bits(apb_pprot_i){value}};
+    s_axil_awvalid_i = {$bits(s_axil_awvalid_i){value}};
+    s_axil_awaddr_i = {$bits(s_axil_awaddr_i){value}};
+    s_axil_awprot_i = {$bits(s_axil_awprot_i){value}};
+    s_axil_wvalid_i = {$bits(s_axil_wvalid_i){value}};
+    s_axil_wdata_i = {$bits(s_axil_wdata_i){value}};
+    s_axil_wstrb_i = {$bits(s_axil_wstrb_i){value}};
+    s_axil_bready_i = {$bits(s_axil_bready_i){value}};
+    s_axil_arvalid_i = {$bits(s_axil_arvalid_i){value}};
+    s_axil_araddr_i = {$bits(s_axil_araddr_i){value}};
+    s_axil_arprot_i = {$bits(s_axil_arprot_i){value}};
+    s_axil_rready_i = {$bits(s_axil_rready_i){value}};
+    m_axi_awready_i = {$bits(m_axi_awready_i){value}};
+    m_axi_wready_i = {$bits(m_axi_wready_i){value}};
+    m_axi_bvalid_i = {$bits(m_axi_bvalid_i){value}};
+    m_axi_bid_i = {$bits(m_axi_bid_i){value}};
+    m_axi_bresp_i = {$bits(m_axi_bresp_i){value}};
+    m_axi_arready_i = {$bits(m_axi_arready_i){value}};
+    m_axi_rvalid_i = {$bits(m_axi_rvalid_i){value}};
+    m_axi_rid_i = {$bits(m_axi_rid_i){value}};
+    m_axi_rdata_i = {$bits(m_axi_rdata_i){value}};
+    m_axi_rresp_i = {$bits(m_axi_rresp_i){value}};
+    m_axi_rlast_i = {$bits(m_axi_rlast_i){value}};
+    entropy_valid_i = {$bits(entropy_valid_i){value}};
+    entropy_data_i = {$bits(entropy_data_i){value}};
+    entropy_health_fail_i = {$bits(entropy_health_fail_i){value}};
+  endtask
+
   task automatic check_outputs();
     `include "reset_outputs.svh"
     checks_done++;
@@ -220,8 +262,19 @@ module tb_reset;
     int unsigned data_outputs;
     int unsigned failures;
 
+    // START FROM UNKNOWN
+    // A simulator option can start the registers at known values, which would make every check
+    // below pass. With every input at zero, some control output must still be unknown before reset.
+    drive_inputs(1'b0);
+    #0.5;
+    probing_start = 1'b1;
+    check_outputs();
+    probing_start = 1'b0;
+    checks_done = 0;
+    drive_inputs(1'bx);
+
     // The edge on rst_ni starts the asynchronous reset of every register.
-    #1 rst_ni = 1'b0;
+    #0.5 rst_ni = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk_i);
     @(negedge clk_i);
     #1;
@@ -253,6 +306,12 @@ module tb_reset;
     control_outputs = 0;
     data_outputs = 0;
     failures = 0;
+    if (start_unknown == 0) begin
+      failures++;
+      $display("reset: every control output known before reset, so the registers did not start unknown");
+    end else begin
+      $display("reset: %0d control outputs unknown before reset", start_unknown);
+    end
     foreach (order[index]) begin
       automatic output_record_t record = records[order[index]];
       if (record.qualifier == "") begin
