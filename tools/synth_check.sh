@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# tools/synth_check.sh LOG MARGIN
+# tools/synth_check.sh LOG MARGIN [SDC]
 set -u
 log=$1
 margin=${2:-0}
+sdc=${3:-}
 
 fail() {
   echo "synthesis failed: $* ($log)" >&2
@@ -30,3 +31,14 @@ missed=${BASH_REMATCH[4]}
 [[ -z $missed ]] \
   || fail "the clock of $clock ns with $margin ns of setup margin is missed by $missed ns"
 [[ $note != *missed* ]] || fail "result note not understood: $note"
+
+# CLOCK
+# gatesyn relaxes a clock that one path misses by far (FLOW-042), and the note then gives the
+# relaxed period, so the note's clock must be the constraints' period, which it rounds to 10 ps.
+! grep -q '\[FLOW-042\]' "$log" || fail "clock relaxed: $(grep -m1 '\[FLOW-042\]' "$log")"
+if [[ -n $sdc ]]; then
+  periods=$(sed -n 's/^create_clock .*-period \([0-9.]*\) .*/\1/p' "$sdc")
+  [[ $(wc -w <<< "$periods") == 1 ]] || fail "not exactly one clock period in $sdc"
+  [[ $(printf '%.2f' "$periods") == $(printf '%.2f' "$clock") ]] \
+    || fail "the result note times a clock of $clock ns, the constraints give $periods ns"
+fi

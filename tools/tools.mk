@@ -19,7 +19,7 @@ sim_run = $(SIM_WRAP) $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
 synth_unit = mkdir -p $(4) && TMPDIR=/tmp SYNTH_MARGIN=$(SYNTH_MARGIN) $(SYNTH) \
   tools/synth_unit.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1 \
   || { tail -30 $(4)/synth.log; exit 1; }; \
-  grep -E '\[FLOW-04[0-6]\]' $(4)/synth.log; tools/synth_check.sh $(4)/synth.log $(SYNTH_MARGIN)
+  grep -E '\[FLOW-04[0-6]\]' $(4)/synth.log; tools/synth_check.sh $(4)/synth.log $(SYNTH_MARGIN) $(3)
 
 # $(call elab_macros,MODEL_FILES): models are trusted, and the macros stay black boxes as in synthesis
 elab_macros = $(foreach file,$(1),--ours $(file)) \
@@ -52,7 +52,7 @@ synth_top = mkdir -p $(4) && TMPDIR=/tmp SYNTH_STAGES_DIR=$(8) SYNTH_MARGIN=$(SY
     sed -n '/^SUMMARY-BEGIN$$/,/^SUMMARY-END$$/p' $(4)/synth.log | sed '1d;$$d'; \
     sed -n '/^ESTIMATE-BEGIN$$/,/^ESTIMATE-END$$/p' $(4)/synth.log | grep -E '^(Module|Path from) '; \
   } > $(4)/summary.txt; \
-  cat $(4)/summary.txt; tools/synth_check.sh $(4)/synth.log $(SYNTH_MARGIN)
+  cat $(4)/summary.txt; tools/synth_check.sh $(4)/synth.log $(SYNTH_MARGIN) $(3)
 
 # $(call pnr_flow,CONFIG,NETLIST,WORKDIR,TARGETS): OpenROAD-flow-scripts on a synthesized netlist,
 # with laypnr standing in for openroad. The flow's results, reports and logs go to WORKDIR. Two
