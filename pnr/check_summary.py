@@ -16,11 +16,40 @@ def main(path):
     print(text, end="")
 
     misses = []
+    # Every kind of line appears once, so a second line of a kind cannot hide behind the first.
+    kinds = re.findall(
+        r"^(stage|routed nets|wires join|router drc|supply pins|power grid \S+|clock clk_i|"
+        r"constraint check|corner \S+|ports \S+ \S+) ",
+        text,
+        re.M,
+    )
+    for kind in sorted(set(kinds)):
+        if kinds.count(kind) > 1:
+            misses.append(f"{kinds.count(kind)} lines of '{kind}'")
+
+    stage = re.search(r"^stage (\S+), parasitics (.*)$", text, re.M)
+    if not stage:
+        misses.append("no stage")
+    elif stage.group(2) != "extracted":
+        misses.append(f"stage {stage.group(1)} timed with parasitics {stage.group(2)}")
+
     routed = re.search(r"^routed nets (\d+) of (\d+)$", text, re.M)
     if not routed:
         misses.append("no routed net count")
     elif routed.group(1) != routed.group(2) or routed.group(2) == "0":
         misses.append(f"{routed.group(1)} of {routed.group(2)} nets routed")
+
+    wires = re.search(r"^wires join every pin (\S+)$", text, re.M)
+    if not wires:
+        misses.append("no wiring check")
+    elif wires.group(1) != "yes":
+        misses.append("wires do not join every pin")
+
+    supplies = re.search(r"^supply pins off their net (\d+)$", text, re.M)
+    if not supplies:
+        misses.append("no supply pin check")
+    elif supplies.group(1) != "0":
+        misses.append(f"{supplies.group(1)} supply pins off their net")
 
     drc = re.search(r"^router drc violations (\d+)$", text, re.M)
     if not drc:
@@ -78,13 +107,23 @@ def main(path):
             if not re.fullmatch(r"\S+ -?\d+\.\d+ ns, .*", reference):
                 misses.append(f"reference pin {reference} at the {corner} corner")
 
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            port = re.search(
+                rf"^ports {corner} {kind} .*; worst against the register ends (\S+) ns$", text, re.M
+            )
+            if not port:
+                misses.append(f"no port {kind} check at the {corner} corner")
+            elif not re.fullmatch(r"\d+\.\d+", port.group(1)):
+                misses.append(f"port {kind} slack at the {corner} corner is {port.group(1)} ns")
+
     if misses:
         print("pnr: fails, " + ", ".join(misses), file=sys.stderr)
         return 1
     print(
         "pnr: every net routed, no router DRC violation, power grid connected, "
         f"{CLOCK_MHZ} MHz clock, every port and endpoint constrained, "
-        "no negative slack at either corner"
+        "no negative slack at either corner, also at the ports against the register ends"
     )
     return 0
 

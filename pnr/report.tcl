@@ -23,8 +23,19 @@ set logic_cells 0
 set macros 0
 set cell_area 0.0
 set macro_area 0.0
+set loose_supplies 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  foreach iterm [$inst getITerms] {
+    set type [[$iterm getMTerm] getSigType]
+    if {$type in {POWER GROUND}} {
+      set net [$iterm getNet]
+      set wanted [expr {$type eq "POWER" ? "VDD" : "VSS"}]
+      if {$net eq "NULL" || [$net getName] ne $wanted} {
+        incr loose_supplies
+      }
+    }
+  }
   set area [expr {[$master getWidth] * double([$master getHeight]) / $dbu / $dbu}]
   if {[$master isBlock]} {
     incr macros
@@ -64,6 +75,7 @@ foreach net [$block getNets] {
   }
 }
 lappend lines [format "routed nets %d of %d" $routed_nets $signal_nets]
+lappend lines "wires join every pin [expr {[design_is_routed] ? {yes} : {no}}]"
 
 # ROUTER DRC
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
@@ -82,8 +94,9 @@ if {[file exists $drc_file]} {
 }
 
 # POWER GRID
-# Every standard cell and macro supply pin must reach the grid's pins. The check writes the
-# unconnected shapes of a net to its error file.
+# Every supply pin of a cell or macro must be on its own net, and every such pin must reach the
+# grid's pins. The check writes the unconnected shapes of a net to its error file.
+lappend lines "supply pins off their net $loose_supplies"
 foreach net {VDD VSS} {
   set error_file $::env(REPORTS_DIR)/power_grid_$net.rpt
   file delete -force $error_file
@@ -225,6 +238,90 @@ foreach corner $::env(CORNERS) {
       [format "%.3f ns after the earliest sink, %.3f ns after the earliest register, %.3f ns %s" \
         [expr {$latency - $earliest}] [expr {$latency - $first_register}] \
         [expr {$latest - $latency}] "before the latest sink"]]
+  }
+}
+
+# PORTS AGAINST THE TREE ENDS
+# Each port check takes one end of the tree from a reference pin, but a register of ours can sit
+# beyond that pin. Every port slack is therefore also given less the distance from its reference
+# pin to the registers' end that the check stands for, and a path from an input through to an
+# output loses both distances.
+proc reference_pin {sdc_text command bound} {
+  set pattern {^COMMAND \S+ .*-BOUND .*-reference_pin \[get_pins (?:\{([^\}]*)\}|([^\s\]]+))\]}
+  set pattern [string map [list COMMAND $command BOUND $bound] $pattern]
+  set pins {}
+  foreach {match braced bare} [regexp -all -inline -line -- $pattern $sdc_text] {
+    lappend pins [expr {$braced ne "" ? $braced : $bare}]
+  }
+  return [lsort -unique $pins]
+}
+
+proc worst_port_slack {corner delay from to} {
+  set options [list -path_delay $delay -corner $corner -group_path_count 1 \
+    -endpoint_path_count 1]
+  if {$from ne ""} {
+    lappend options -from $from
+  }
+  if {$to ne ""} {
+    lappend options -to $to
+  }
+  set worst ""
+  foreach end [find_timing_paths {*}$options] {
+    set slack [sta::time_sta_ui [$end slack]]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set outputs [all_outputs]
+set port_pins(setup,in) [reference_pin $sdc_text set_input_delay max]
+set port_pins(setup,out) [reference_pin $sdc_text set_output_delay max]
+set port_pins(hold,in) [reference_pin $sdc_text set_input_delay min]
+set port_pins(hold,out) [reference_pin $sdc_text set_output_delay min]
+
+foreach corner $::env(CORNERS) {
+  if {$register_ends($corner) eq ""} {
+    lappend lines "ports $corner unread, no register ends"
+    continue
+  }
+  lassign $register_ends($corner) first_register - last_register -
+  foreach kind {setup hold} {
+    set delay [expr {$kind eq "setup" ? "max" : "min"}]
+    set errors {}
+    foreach side {in out} {
+      set pins $port_pins($kind,$side)
+      if {[llength $pins] != 1} {
+        break
+      }
+      set latency $reference_latency($corner,[lindex $pins 0])
+      if {$latency eq ""} {
+        break
+      }
+      # Setup launches inputs from the late end and captures outputs at the early end, and hold
+      # the other way round.
+      if {($kind eq "setup") == ($side eq "in")} {
+        lappend errors [expr {max(0.0, $last_register - $latency)}]
+      } else {
+        lappend errors [expr {max(0.0, $latency - $first_register)}]
+      }
+    }
+    set from_inputs [worst_port_slack $corner $delay $data_inputs ""]
+    set to_outputs [worst_port_slack $corner $delay "" $outputs]
+    set through [worst_port_slack $corner $delay $data_inputs $outputs]
+    if {[llength $errors] != 2 || $from_inputs eq "" || $to_outputs eq "" || $through eq ""} {
+      lappend lines "ports $corner $kind unread (reference pins or port paths missing)"
+      continue
+    }
+    lassign $errors input_error output_error
+    set worst [expr {min($from_inputs - $input_error, $to_outputs - $output_error, \
+      $through - $input_error - $output_error)}]
+    lappend lines [format "ports %s %s slack %.3f ns from inputs, %.3f ns to outputs, %.3f ns %s" \
+      $corner $kind $from_inputs $to_outputs $through \
+      [format "through; reference pins %.3f and %.3f ns inside the register ends; %s %.3f ns" \
+        $input_error $output_error "worst against the register ends" $worst]]
   }
 }
 
