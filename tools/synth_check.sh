@@ -13,12 +13,18 @@ fail() {
 [[ -s $log ]] || fail "no log"
 
 # CONSTRAINT WARNINGS
-# A port delay against a reference pin warns once a line and is kept. Any other SDC-002 is a
-# constraint that was dropped.
-dropped=$(grep -F '[SDC-002]' "$log" \
-  | grep -Ev '\] [^ ]+: set_(in|out)put_delay: -reference_pin is read as the clock at that pin$' \
+# A port delay against a reference pin warns once a line (SDC-002) and is kept. Any other SDC
+# warning is a constraint that was dropped or a part of the design left untimed.
+dropped=$(grep -E '\[SDC-[0-9]+\]' "$log" \
+  | grep -Ev '\[SDC-002\] [^ ]+: set_(in|out)put_delay: -reference_pin is read as the clock at that pin$' \
   | head -1)
 [[ -z $dropped ]] || fail "constraint not applied: ${dropped#*] }"
+
+# MARGIN
+applied=$(sed -n 's/^setup margin \([0-9.]*\) ns, taken from every path before its slack$/\1/p' "$log")
+[[ $(wc -w <<< "$applied") == 1 ]] || fail "not exactly one line with the setup margin applied"
+awk -v a="$applied" -v m="$margin" 'BEGIN { exit !(a + 0 == m + 0) }' \
+  || fail "setup margin $applied ns applied, $margin ns asked"
 
 # RESULT NOTE
 # The margin is a setup uncertainty on every clock, so a met clock in FLOW-040 is a met margin.

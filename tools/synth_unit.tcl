@@ -32,6 +32,7 @@ if {$margin > 0} {
 set_thread_count 2
 synthesize
 write_netlist $outdir/$top.v
+puts "setup margin $margin ns, taken from every path before its slack"
 
 report_results
 report_estimate -path_count 2
