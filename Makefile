@@ -372,7 +372,7 @@ pnr-gate: $(GATE_NETLIST)
 	  +define+GATE_NETLIST +case=$(GATE_DIR)/case.txt) > $(GATE_DIR)/gate.log 2>&1 \
 	  || { tail -30 $(GATE_DIR)/gate.log; echo "pnr-gate: failed"; exit 1; }
 	grep '^gate: ' $(GATE_DIR)/gate.log
-	grep -q '^gate: [0-9]* passed, 0 failed' $(GATE_DIR)/gate.log
+	grep -q '^gate: [1-9][0-9]* passed, 0 failed$$' $(GATE_DIR)/gate.log
 
 # The same testbench on the RTL of the layout build, which checks the testbench itself.
 pnr-gate-rtl:
@@ -382,7 +382,7 @@ pnr-gate-rtl:
 	  +case=$(GATE_DIR)/case.txt) > $(GATE_DIR)/rtl.log 2>&1 \
 	  || { tail -30 $(GATE_DIR)/rtl.log; echo "pnr-gate-rtl: failed"; exit 1; }
 	grep '^gate: ' $(GATE_DIR)/rtl.log
-	grep -q '^gate: [0-9]* passed, 0 failed' $(GATE_DIR)/rtl.log
+	grep -q '^gate: [1-9][0-9]* passed, 0 failed$$' $(GATE_DIR)/rtl.log
 
 # The netlist is held in reset for 20 clock edges with every other input unknown, then released
 # with the handshake inputs idle for 5,000 cycles. Every control output must be known at the end of
@@ -402,7 +402,7 @@ pnr-reset-check: $(GATE_NETLIST) $(RESET_DATA_OUTPUTS)
 	  +incdir+$(abspath $(RESET_DIR))) > $(RESET_DIR)/sim.log 2>&1 \
 	  || { tail -30 $(RESET_DIR)/sim.log; echo "pnr-reset-check: failed"; exit 1; }
 	grep '^reset: ' $(RESET_DIR)/sim.log
-	grep -q '^reset: [0-9]* control outputs, [0-9]* data outputs, [0-9]* checks each, 0 failed$$' \
+	grep -q '^reset: [1-9][0-9]* control outputs, [0-9]* data outputs, [1-9][0-9]* checks each, 0 failed$$' \
 	  $(RESET_DIR)/sim.log
 
 # The registers that any output depends on and that are still unknown after 20 clock edges in
