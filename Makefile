@@ -245,13 +245,15 @@ synth: $(BUILD)/lists/srg_top.elab.f
 
 # LAYOUT
 # The layout build (one core, two partitions) is synthesized against the same constraints as the
-# default build and taken through the stock flow on IHP SG13G2 to routing. It holds every unit of
-# the engine, with one core of each unit's kind. The summary is printed and kept in
-# build/pnr/summary.txt, and the layout fails unless every net is routed with no router DRC
-# violation and no negative setup or hold slack at either corner. The summary also gives the
-# earliest and latest clock sink at each corner and the tree's arrival at the reference pins of the
-# port delays, and the layout fails when they are missing. `make pnr` then runs the sign-off checks
-# of the layout in turn (pnr-checks) and fails on the first that fails.
+# default build and taken through the stock flow on IHP SG13G2 to routing (pnr-layout). It is laid
+# out whole and holds every unit of the design at the default build's sizes (4,096-bit operands).
+# The summary is printed and kept in build/pnr/summary.txt. The layout fails unless every net is
+# routed and its wires join every pin, no router DRC violation is left, every supply pin is on its
+# net and reaches the grid, the clock is 96 MHz, the constraint check finds no port without a
+# minimum or maximum delay and no untimed endpoint, and no setup or hold slack is negative at either
+# corner, at the ports also when taken against our registers' clock tree ends instead of the
+# reference pins. It also fails when a line of the summary is missing or repeated. `make pnr` then
+# runs the sign-off checks of the layout in turn (pnr-checks) and fails on the first that fails.
 PNR_DIR     := $(BUILD)/pnr
 PNR_CFG      = $(call cfg_literal,layout)
 PNR_NETLIST := $(PNR_DIR)/synth/srg_top.v
@@ -354,7 +356,7 @@ pnr-drc:
 # The routed netlist runs with the cell models of the PDK and the macro models, from unknown
 # register values: reset values, a few register accesses and one public RSA_MODEXP whose result
 # Python computes. GATE_NETLIST picks another netlist of the layout build, such as the synthesized
-# one.
+# one, and GATE_DIR another folder. pnr-checks runs both netlists.
 GATE_DIR     ?= $(BUILD)/gate
 GATE_NETLIST ?= $(PNR_ROUTED)
 GATE_SEED    ?= 1

@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported the faults they could show. A second reading of the plan against the
 requirements added cases R2-1 to R2-6. The changes for key generation, ECC and import were reviewed
 the same way and gave cases K1 to K5, and faults found later by tests and probes are listed as
-cases L1 to L28. The key-record changes (records that never overlap and zeroizations that wait
+cases L1 to L31. The key-record changes (records that never overlap and zeroizations that wait
 beside each other) were reviewed the same way and gave cases R3-1 to R3-4. Each row gives the
 failing case, its severity, the fix now in the design, and the make target and test or run that
 covers it. Every target named is part of ``make test`` or ``make formal`` in CI unless the row says
@@ -629,6 +629,39 @@ it runs outside CI, in which case the long target is named.
        ``make perf-fair-public`` and ``make perf-fair`` meet 5% at commit ed38c79 (README,
        Release runs).
      - ``perf-fair-public``, ``perf-fair`` (outside CI)
+   * - L29
+     - ``make pnr`` passed once the layout routed and met timing. The equivalence proof, the
+       gate-level test and the reset check were targets of their own, so a layout could pass the
+       sign-off target with a routed netlist that none of them had checked.
+     - serious
+     - ``make pnr`` runs the checks after the layout, on the synthesized and on the routed
+       netlist, and fails on the first that fails. The layout step deletes the previous routed
+       netlist, so the checks never read one of an earlier layout.
+     - ``make pnr`` (outside CI), passed at commit 83d0e80
+   * - L30
+     - ``make -j4 pnr`` stopped at the floorplan. The flow's makefile makes its floorplan
+       constraints only by the rule of another file, and a parallel job asked for them before that
+       rule had run.
+     - minor
+     - The flow's makefile runs one job at a time, whatever ``-j`` the caller gave.
+     - ``make -j4 pnr`` (outside CI), passed at commit bafdf31
+   * - L31
+     - The layout's checks could pass a layout that misses: a slack of -0.0004 ns was printed as
+       -0.000 and read as not negative, a corner with no timed path gave a slack of 10^39 ns and
+       passed, a port without a minimum delay or an untimed endpoint was never looked for, and the
+       port checks took the clock at two reference pins that lay up to 0.098 ns inside our
+       registers' tree ends. A netlist whose synthesis check failed stayed and was laid out by the
+       next call, and the reset check would pass if the simulator started the registers known.
+     - serious
+     - The summary gives the clock's period, the constraint check's warnings, the wiring check,
+       supply pins off their net and each corner's port slacks less the distance from the
+       reference pins to the register ends, and the layout fails on a period other than 96 MHz,
+       any warning, any negative or untimed slack and any repeated or missing line. A failed
+       synthesis removes its netlist, the checks start only from the netlist that the flow read,
+       and the reset check first requires an unknown control output with every input at zero. The
+       synthesis check fails on any dropped constraint, a margin not applied and a clock other than
+       the constraints'.
+     - ``make pnr`` (outside CI), passed at commit 83d0e80, every new line of its summary read
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``

@@ -1001,6 +1001,9 @@ Target outside CI             Runs
 ``perf-fair-public``          ``fair_public`` on the default build, 258 s of wall time at commit
                               ed38c79 beside the other release runs
 ``formal-qmgr-completion``    the stage bounds of the queue manager
+``pnr``                       the layout build laid out whole, the routed netlist proved equal to
+                              the RTL, and the top-level gate test and the reset check on the
+                              synthesized and on the routed netlist
 ``equiv-keystore-split``      the key store proved equal to its single-module form
 ``mutant-proof-M036``         run by ``make mutants`` when its row survives
 ============================  ======================================================================

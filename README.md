@@ -96,14 +96,27 @@ test-core-ecc-full`, `make test-top-full`, `make test-top-ecc-full`, `make test-
 `make test-top-keygen-long`, `make test-divstep-long`, `make test-top-sweep`, `make perf-sign`,
 `make perf-fair`, `make perf-fair-public`, `make perf-fair-private`, `make synth`
 (and the unit targets `make synth-mmul`, `synth-sched`, `synth-keystore`, `synth-qmgr`,
-`synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`,
-`make pnr-equiv`, `make pnr-gate`, `make pnr-reset-check`, `make pnr-gds`, `make pnr-drc`, the
-key store's split proof `make equiv-keystore-split` and the stage proofs of the completion bound
+`synth-keygen`, `synth-divstep` and `synth-eccseq`), `make pnr`, `make pnr-gds`, `make pnr-drc`,
+the key store's split proof `make equiv-keystore-split` and the stage proofs of the completion bound
 `make formal-qmgr-completion`. The flooding run (`make
 perf-flood`) is part of `make test`, while the signature rate and fairness runs take about 8 and
 6 minutes of wall time (Release runs) and stay outside CI (Test plan, section CI). `make
 coverage` alone makes the Verilator builds and runs that `make test` would make, and reuses those
 that are already made.
+
+`make pnr` is the layout's sign-off. It lays out the layout build (`make pnr-layout`), whose
+summary must show every net routed, no router DRC violation, the grid connected, a 96 MHz clock,
+no port or endpoint without its constraints and no negative slack at either corner, and then runs
+the layout's checks in turn (`make pnr-checks`): the routed netlist is proved equal to the RTL
+(`pnr-equiv`), and the top-level gate test (`pnr-gate`) and the reset check (`pnr-reset-check`) run
+on the synthesized and on the routed netlist. It fails on the first step that fails, and each step
+can also be run alone. The layout build is laid out whole, synthesized from the same configuration
+struct and constraints (`syn/srg_top.sdc`) as `make synth`, which times the full four-core build.
+It holds every unit of the design and differs from the default build only in its one core and two
+partitions, so the units that are repeated per core or per partition have fewer copies. Every unit
+keeps the default build's sizes, with 4,096-bit operands, eight processing elements, 512 key slots
+and four windows. `make pnr` can run under `-j`, because the flow's own makefile always runs one
+job at a time, and `PNR_CORES` (2 by default) sets the router's threads.
 
 ## Measured results
 
@@ -125,21 +138,21 @@ Every figure below names the make target that measured it.
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit ed38c79 | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.7% of lines (2,571/2,632), 98.6% of branches (1,738/1,762), 52 of 52 cover points, at commit bdf8099 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run inside a core's multiplier, into its quotient unit (0.020 to 0.051 ns), and from a key store grant register to the key generator's executor (0.049 ns); no path of the scheduler is among the 16 latest; 1,204,816 cells, 129,476 registers, 22.6 mm², at commit ed38c79 | `make synth` |
-| Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124,140 cells, at commit f76c540 | `make synth-mmul` |
-| Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.23 ns beyond it (synthesis estimate), the latest path from the frame phase input to the deficit registers; 51,986 cells, 5,845 registers, at commit ed38c79 | `make synth-sched SYNTH_MARGIN=0.5` |
-| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets 96 MHz but misses the 0.5 ns margin by 0.06 ns (estimate of the layout) on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, whose delays the unit's own constraints set; 127,742 cells, 10,470 registers, at commit 3a344be | `make synth-keystore SYNTH_MARGIN=0.5` |
-| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 106,486 cells, 14,023 registers, at commit bdd5482 | `make synth-qmgr SYNTH_MARGIN=0.5` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run inside a core's multiplier, into its quotient unit (0.020 to 0.051 ns), and from a key store grant register to the key generator's executor (0.049 ns); no path of the scheduler is among the 16 latest; 1,204,816 cells, 129,476 registers, 22.6 mm², at commit ed38c79 and again at commit bafdf31 | `make synth` |
+| Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124,140 cells, at commit f76c540, the same at commit 5a098c0 | `make synth-mmul` |
+| Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.23 ns beyond it (synthesis estimate), the latest path from the frame phase input to the deficit registers; 51,986 cells, 5,845 registers, at commit ed38c79, the same at commit 5a098c0 | `make synth-sched SYNTH_MARGIN=0.5` |
+| Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets 96 MHz but misses the 0.5 ns margin by 0.06 ns (estimate of the layout) on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, whose delays the unit's own constraints set; 127,742 cells, 10,470 registers, at commit 3a344be, the same at commit 5a098c0 | `make synth-keystore SYNTH_MARGIN=0.5` |
+| Queue manager alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.08 ns beyond it (synthesis estimate), 106,486 cells, 14,023 registers, at commit bdd5482, the same at commit 5a098c0 | `make synth-qmgr SYNTH_MARGIN=0.5` |
 | Scheduler service bound | proved | proved by induction at 2 cores, 3 partitions, with the hand-over of key-generation requests and their sub-jobs; so are the light-load rule's holds (a newly backlogged partition holds no core and no CRT entry, and no arrival marks a partition with a key generation in progress) and the deficit rules (every deficit against a model of the step, the idle cap, the charge and the refund unless absorbed, the absorption of refunds, and the bound of a deficit by its quantum and the charges in flight at the last step), at commit ed38c79 | `make formal-sched` |
 | Queue manager exactly-once, key store ownership and record claims | proved | queue manager exactly-once per job table entry and per partition and its write burst length proved by induction at 2 partitions and 4 windows, its read burst, hold and reset rules by PDR, window and write order by induction at 4 windows with one partition active (`make formal-qmgr-window`); key store ownership, record claims and non-overlapping records by induction, zeroization bounded to depth 40 | `make formal` |
 | Queue manager completes every accepted descriptor within a bound | proved | not proved: stated stage by stage as 48,771 cycles plus twice the job's run time on the cores, at 2 partitions, 4 windows, a quota of two and the 2,048-bit build with neighbours answering within 2 cycles; the fetch, validation, staging, hand-off, zeroization and writer stages' bounds are proved by induction, the read side's induction does not close in one query, and the writer's bound, the wait for the partition's other job and the total are sums of stage bounds (Test plan, section Completion bound of the queue manager) | `make formal-qmgr-completion` |
 | RSA-512 key generation, two-core build, fixed seed | | 443,451 cycles, of which a sub-job was out for 433,340 (433,136 on cores), 25 candidates drawn, at commit ed38c79 | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,782,771 and 20,838,109 cycles, 8 candidates each, at commit ed38c79 | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096; all at commit ed38c79 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
-| Layout build (one core, two partitions), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners | met at commit ed38c79: 681,655 cells and 11 SRAM macros on a 4.78 mm die, all 682,172 nets routed, 0 router DRC, power grid connected, slow corner setup +0.268 ns and hold +0.552 ns, fast corner setup +2.817 ns and hold +0.310 ns; 19 minutes on four processors beside the other release runs | `make pnr PNR_CORES=4` |
-| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit ed38c79: routed against synthesized, register by register (39 s), and synthesized against RTL with unknown RTL values as don't-care (1,319 s), 1,361 s in all | `make pnr-equiv` |
-| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit ed38c79 (27 checks each) | `make pnr-gate` |
-| Every control output known after reset from unknown values | known | 17 control outputs known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit ed38c79 | `make pnr-reset-check` |
+| Layout build (one core, two partitions, 4,096-bit operands), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners, separate minimum and maximum delays on all ports, 96 MHz | met at commit 83d0e80 (RTL of ed38c79): 681,655 cells and 11 SRAM macros on a 4.78 mm die, all 682,172 nets routed and every pin joined, 0 router DRC, every supply pin on its net, power grid connected, 96 MHz, no constraint check warning, slow corner setup +0.268 ns and hold +0.552 ns, fast corner setup +2.817 ns and hold +0.310 ns; port slacks less the distance from the reference pins to the register ends +0.170 ns (slow setup), +0.454 ns (slow hold), +2.649 ns (fast setup) and +0.172 ns (fast hold); the layout of `make -j4 pnr` at commit bafdf31 gave the same figures | `make pnr` (`pnr-layout`) |
+| Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit 83d0e80: routed against synthesized, register by register (31 s), and synthesized against RTL with unknown RTL values as don't-care (1,186 s) | `make pnr` (`pnr-equiv`) |
+| Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit 83d0e80 (27 checks each) | `make pnr` (`pnr-gate`) |
+| Every control output known after reset from unknown values | known | 15 of the 17 control outputs unknown before reset with every input at zero, then all 17 known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit 83d0e80 | `make pnr` (`pnr-reset-check`) |
 | Key store split into units proved equal to its single-module form | proved | proved sequentially, registers free, at the default build, for the split of commit ff9e4d6 against commit 527d1a5, in 716 s of proof and 13 minutes in all at 3.2 GB, run at commit 4f3edba. The claim-cycle change of commit 3a344be (review case L21), made after the split and kept since, is covered by the key store's tests and proofs and not by this check | `make equiv-keystore-split` | proved, at commit 4f3edba, for the split of commit ff9e4d6 against commit 527d1a5; the later claim-cycle change (review case L21) is covered by tests and proofs | 754 s |
 
 Core-busy cycles of the ECC operations at the default build, scrub included. P-256 and X25519
@@ -160,8 +173,12 @@ cycles (`make test-divstep`).
 ## Release runs
 
 Every release run below was made on commit ed38c79, the design with the deficit rules of the
-design review's cases L27 and L28. Later commits change documents only. Wall times are those of
-runs that shared eight processors with each other.
+design review's cases L27 and L28, except `make synth` and `make pnr`, which were run again on
+commits bafdf31 and 83d0e80 with the layout's checks of the design review's cases L29 to L31. Those
+commits change the layout's and the synthesis's make targets and checks, not the RTL, and later
+commits change the gate checks' result patterns (which the logs of 83d0e80 meet) and documents
+only. `make pnr-gds` and `make pnr-drc` were run on the layout of 83d0e80 as the table says. Wall
+times are those of runs that shared eight processors with each other.
 
 | Target | Result | Wall time |
 | --- | --- | --- |
@@ -179,13 +196,12 @@ runs that shared eight processors with each other.
 | `make test-top-full` | passed, 86 simulator tests (`part_reset_pair_sweep` on the two-core, one-core and default builds among them) and the 21 tests of the top level's Verilator coverage set | 3,160 s |
 | `make test-top-sweep` | passed, 85 tests (17 on each of the min, layout, two_pe, half_bits and default builds) | 3,114 s |
 | `make coverage`, `make formal`, `make mutants` | passed in the `.ci/run` of commit bdf8099, whose design is that of ed38c79: 97.7% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks; 54 mutant rows, 52 killed, 1 proved equal, 1 waived | 1 s, 395 s and 165 s on eight processors |
-| `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it | 1,125 s |
-| `make synth-sched SYNTH_MARGIN=0.5` | passed, 0.23 ns beyond the margin | under a minute |
-| `make pnr PNR_CORES=4` | passed, both corners met | 1,135 s |
-| `make pnr-equiv` | proved | 1,361 s |
-| `make pnr-gate` | passed on the routed and the synthesized netlist, 27 checks each | under 15 s each |
-| `make pnr-reset-check` | passed on the routed and the synthesized netlist | under 20 s each |
-| `make pnr-gds` | GDS written | 364 s |
+| `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it, 1,204,816 cells, at commit bafdf31 from a clean clone; its log also passes the stricter synthesis check of commit 83d0e80 | 1,384 s |
+| `make synth-sched SYNTH_MARGIN=0.5` | passed, 0.23 ns beyond the margin, at commit 5a098c0 | under a minute |
+| `make synth-mmul`, `synth-qmgr SYNTH_MARGIN=0.5`, `synth-keygen`, `synth-divstep`, `synth-eccseq` | passed at commit 5a098c0 (0.35, 0.08, 0.22, 0.05 and 0.02 ns to spare) | under a minute each |
+| `make synth-keystore SYNTH_MARGIN=0.5` | failed as listed (Known issues), 0.06 ns beyond the margin, at commit 5a098c0 | under a minute |
+| `make pnr` | passed at commit 83d0e80 from a clean clone: the layout met (Measured results), the routed netlist was proved equal to the RTL, and the gate test and the reset check passed on the synthesized and the routed netlist. `make -j4 pnr` at commit bafdf31, whose layout and checks are the same but for the summary's later lines, passed from another clean clone | 3,004 s; 3,159 s for `make -j4 pnr` |
+| `make pnr-gds` | GDS written, on the layout of commit 83d0e80 | 305 s |
 | `make pnr-drc` | not run (Known issues) | |
 | `make equiv-keystore-split` | proved, at commit 4f3edba, for the split of commit ff9e4d6 against commit 527d1a5; the later claim-cycle change (review case L21) is covered by tests and proofs | 754 s |
 
@@ -194,32 +210,31 @@ runs that shared eight processors with each other.
 - This commit is a release candidate. Every release run of its design passed (Release runs),
   except `make perf-fair-private`, which fails as listed below, and `make pnr-drc`, which has not
   run.
-- `make pnr` fails when make itself runs parallel jobs (`make -j4 pnr`), because the flow's own
-  makefile then stops on a floorplan constraint file that no rule has made yet. It is run without
-  `-j`, and `PNR_CORES` sets the tools' threads.
 - `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it (commit ed38c79)
   only at high effort. At the default effort the design of commit b11b3a0 missed the margin by
   0.41 ns, so 0.09 ns of it was left, on paths from the cores' operand RAM macros to the RSA sequencer's
   exponent scan and digit registers and on the validator's window check. The estimate moves by
   up to 0.4 ns between changes and by up to 0.8 ns between a unit alone and the whole design, so
   the margin is thin.
-- `make synth-keystore SYNTH_MARGIN=0.5` misses the 0.5 ns margin by 0.06 ns at commit 3a344be, on
-  the path from `job_zero_req_i` to `job_zero_ready_o`, whose port delays the unit's own
+- `make synth-keystore SYNTH_MARGIN=0.5` fails, because it misses the 0.5 ns margin by 0.06 ns
+  (commits 3a344be and 5a098c0), on the path from `job_zero_req_i` to `job_zero_ready_o`, whose port delays the unit's own
   constraints assume. In the layout and the full synthesis that path meets its margin.
 - The layout repairs setup to 0.25 ns and hold to 0.3 ns, and repairs once more after detailed
   routing on extracted wires (`pnr/config.mk`). The hold margin cost 61,097 hold buffers in the
-  layout of commit ed38c79. It was chosen because a margin of 0.2 ns, before the repair on
+  layout of commit 83d0e80. It was chosen because a margin of 0.2 ns, before the repair on
   extracted wires existed, left a fast-corner hold miss of 0.10 ns. A smaller margin with that
   repair has not been tried.
-- The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`). In
-  the layout of commit ed38c79, by the report step of `make pnr`, the registers' clock arrives
-  between 1.488 and 1.595 ns at the slow corner and between 0.740 and 0.860 ns at the fast corner.
-  Both reference pins lie inside that range: at the slow corner they arrive at 1.586 and 1.541 ns
-  (0.098 and 0.053 ns after the earliest register, 0.009 and 0.054 ns before the latest), and at the
-  fast corner at 0.811 and 0.763 ns (0.071 and 0.023 ns after the earliest register, 0.049 and
-  0.097 ns before the latest). A port check is off by up to these differences, which are smaller
-  than every port's slack. The reference pins stand for the bus fabric's registers, so they are
-  compared with the ends of our registers, not of the macros.
+- The port delays are given against two clock pins of the engine's own tree (`syn/srg_top.sdc`),
+  one for the early end of the tree and one for the late end. In the layout of commit 83d0e80 the
+  registers' clock arrives between 1.488 and 1.595 ns at the slow corner and between 0.740 and
+  0.860 ns at the fast corner. The pin meant for the early end arrives at 1.586 and 0.811 ns and
+  the pin meant for the late end at 1.541 and 0.763 ns, so both lie inside the registers' range
+  and the early one is the later of the two. The port checks against the pins are therefore up to
+  0.17 ns optimistic. The layout's summary gives every port slack also less the distance from its
+  pin to the registers' end that the check stands for, and `make pnr` fails when that is negative.
+  It is +0.170 ns at the slow corner for setup and +0.172 ns at the fast corner for hold (Measured
+  results). The reference pins stand for the bus fabric's registers, so they are compared with
+  the ends of our registers, not of the macros.
 - `make pnr-drc` has not run to its end on any layout of the full design, so the layout is checked
   for DRC by the router alone. The deck's deep mode spends most of its time in the flat top cell,
   so its threads gain little. A run of the rule tables on the layout of commit b11b3a0 read the
