@@ -252,8 +252,9 @@ synth: $(BUILD)/lists/srg_top.elab.f
 # net and reaches the grid, the clock is 96 MHz, the constraint check finds no port without a
 # minimum or maximum delay and no untimed endpoint, and no setup or hold slack is negative at either
 # corner, at the ports also when taken against our registers' clock tree ends instead of the
-# reference pins. It also fails when a line of the summary is missing or repeated. `make pnr` then
-# runs the sign-off checks of the layout in turn (pnr-checks) and fails on the first that fails.
+# reference pins. It also fails when a checked line is missing or a result line is repeated, and
+# on a slack beyond the period, which means that no path was timed. `make pnr` then runs the
+# sign-off checks of the layout in turn (pnr-checks) and fails on the first that fails.
 PNR_DIR     := $(BUILD)/pnr
 PNR_CFG      = $(call cfg_literal,layout)
 PNR_NETLIST := $(PNR_DIR)/synth/srg_top.v
@@ -386,8 +387,10 @@ pnr-gate-rtl:
 	grep '^gate: ' $(GATE_DIR)/rtl.log
 	grep -q '^gate: [1-9][0-9]* passed, 0 failed$$' $(GATE_DIR)/rtl.log
 
-# The netlist is held in reset for 20 clock edges with every other input unknown, then released
-# with the handshake inputs idle for 5,000 cycles. Every control output must be known at the end of
+# Before reset every input is held at zero for 0.5 ns, and some control output must then be
+# unknown, so a simulator that starts the registers known fails the check. The netlist is then
+# held in reset for 20 clock edges with every other input unknown, then released with the
+# handshake inputs idle for 5,000 cycles. Every control output must be known at the end of
 # reset and on every idle cycle. The outputs that carry data are listed with the output that
 # qualifies each one, and such an output may be unknown only while its qualifier is low. The
 # list is checked against the outputs of the netlist, and an output that the check cannot reach

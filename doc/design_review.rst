@@ -646,9 +646,9 @@ it runs outside CI, in which case the long target is named.
      - The flow's makefile runs one job at a time, whatever ``-j`` the caller gave.
      - ``make -j4 pnr`` (outside CI), passed at commit bafdf31
    * - L31
-     - The layout's checks could pass a layout that misses: a slack of -0.0004 ns was printed as
-       -0.000 and read as not negative, a corner with no timed path gave a slack of 10^39 ns and
-       passed, a port without a minimum delay or an untimed endpoint was never looked for, and the
+     - The layout's checks could pass a layout that misses: a slack just below zero was printed as
+       -0.000 and read as not negative, a corner with no timed path gave a slack far beyond the
+       period and passed, a port without a minimum delay or an untimed endpoint was never looked for, and the
        port checks took the clock at two reference pins that lay up to 0.098 ns inside our
        registers' tree ends. A netlist whose synthesis check failed stayed and was laid out by the
        next call, and the reset check would pass if the simulator started the registers known.
@@ -656,12 +656,12 @@ it runs outside CI, in which case the long target is named.
      - The summary gives the clock's period, the constraint check's warnings, the wiring check,
        supply pins off their net and each corner's port slacks less the distance from the
        reference pins to the register ends, and the layout fails on a period other than 96 MHz,
-       any warning, any negative or untimed slack and any repeated or missing line. A failed
+       any warning, any negative or untimed slack and any missing checked line and any repeated result line. A failed
        synthesis removes its netlist, the checks start only from the netlist that the flow read,
        and the reset check first requires an unknown control output with every input at zero. The
        synthesis check fails on any dropped constraint, a margin not applied and a clock other than
        the constraints'.
-     - ``make pnr`` (outside CI), passed at commit 83d0e80, every new line of its summary read
+     - ``make pnr`` (outside CI), passed at commit 83d0e80 with every new line in its summary
    * - R3-1
      - An owner change finds its record by a search over valid and written headers only. Partition
        1 holds a P-521 record at slot 480 with a signature counted on it, and its ``KEY_ZEROIZE``

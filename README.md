@@ -105,8 +105,10 @@ coverage` alone makes the Verilator builds and runs that `make test` would make,
 that are already made.
 
 `make pnr` is the layout's sign-off. It lays out the layout build (`make pnr-layout`), whose
-summary must show every net routed, no router DRC violation, the grid connected, a 96 MHz clock,
-no port or endpoint without its constraints and no negative slack at either corner, and then runs
+summary must show every net routed and its wires joining every pin, no router DRC violation,
+every supply pin on its net and the grid connected, a 96 MHz clock, no constraint check warning,
+and no negative slack at either corner, at the ports also against our registers' clock tree ends,
+and then runs
 the layout's checks in turn (`make pnr-checks`): the routed netlist is proved equal to the RTL
 (`pnr-equiv`), and the top-level gate test (`pnr-gate`) and the reset check (`pnr-reset-check`) run
 on the synthesized and on the routed netlist. It fails on the first step that fails, and each step
@@ -138,7 +140,7 @@ Every figure below names the make target that measured it.
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit ed38c79 | `make test-divstep-long` |
 | Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.7% of lines (2,571/2,632), 98.6% of branches (1,738/1,762), 52 of 52 cover points, at commit bdf8099 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
-| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout); the latest paths run inside a core's multiplier, into its quotient unit (0.020 to 0.051 ns), and from a key store grant register to the key generator's executor (0.049 ns); no path of the scheduler is among the 16 latest; 1,204,816 cells, 129,476 registers, 22.6 mm², at commit ed38c79 and again at commit bafdf31 | `make synth` |
+| Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout), 1,204,816 cells, 129,476 registers, 22.6 mm², at commits ed38c79 and bafdf31. At commit bafdf31 the latest paths run inside a core's multiplier into its quotient unit (0.020 to 0.046 ns) and from a core's operand RAM macro to the RSA sequencer's digit register (0.049 ns), and no path of the scheduler is among the 16 latest | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124,140 cells, at commit f76c540, the same at commit 5a098c0 | `make synth-mmul` |
 | Scheduler alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.23 ns beyond it (synthesis estimate), the latest path from the frame phase input to the deficit registers; 51,986 cells, 5,845 registers, at commit ed38c79, the same at commit 5a098c0 | `make synth-sched SYNTH_MARGIN=0.5` |
 | Key store alone at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets 96 MHz but misses the 0.5 ns margin by 0.06 ns (estimate of the layout) on the port-to-port path from `job_zero_req_i` to `job_zero_ready_o`, whose delays the unit's own constraints set; 127,742 cells, 10,470 registers, at commit 3a344be, the same at commit 5a098c0 | `make synth-keystore SYNTH_MARGIN=0.5` |
@@ -149,7 +151,7 @@ Every figure below names the make target that measured it.
 | RSA-512 key generation, two-core build, fixed seed | | 443,451 cycles, of which a sub-job was out for 433,340 (433,136 on cores), 25 candidates drawn, at commit ed38c79 | `make test-top-small-kg_rsa_e65537` |
 | RSA-2048 and RSA-4096 key generation from chosen entropy, default build | | 3,782,771 and 20,838,109 cycles, 8 candidates each, at commit ed38c79 | `make test-top-keygen-long` |
 | A second partition's P-256 generation during an RSA generation | first sub-job within the light-load bound | dispatched 5 cycles after a core freed (RSA-512 beside it); beside RSA-2048, 5,893 cycles after its request, before the latest cycle at which its sub-job can be ready (40,000 cycles after the request), which the test counts as within the bound; 159 cycles after its request reached the scheduler beside RSA-4096; all at commit ed38c79 | `make test-top` (`kg_light_load`), `make test-top-keygen-long` (`kg_light_load_long`, `kg_light_load_rsa4096_long`) |
-| Layout build (one core, two partitions, 4,096-bit operands), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners, separate minimum and maximum delays on all ports, 96 MHz | met at commit 83d0e80 (RTL of ed38c79): 681,655 cells and 11 SRAM macros on a 4.78 mm die, all 682,172 nets routed and every pin joined, 0 router DRC, every supply pin on its net, power grid connected, 96 MHz, no constraint check warning, slow corner setup +0.268 ns and hold +0.552 ns, fast corner setup +2.817 ns and hold +0.310 ns; port slacks less the distance from the reference pins to the register ends +0.170 ns (slow setup), +0.454 ns (slow hold), +2.649 ns (fast setup) and +0.172 ns (fast hold); the layout of `make -j4 pnr` at commit bafdf31 gave the same figures | `make pnr` (`pnr-layout`) |
+| Layout build (one core, two partitions, 4,096-bit operands), laid out whole | every net routed, no router DRC, no negative slack at slow and fast corners, separate minimum and maximum delays on all ports, 96 MHz | met at commit 83d0e80 (RTL of ed38c79): 681,655 cells and 11 SRAM macros on a 4.78 mm die, all 682,172 nets routed and every pin joined, 0 router DRC, every supply pin on its net, power grid connected, 96 MHz, no constraint check warning, slow corner setup +0.268 ns and hold +0.552 ns, fast corner setup +2.817 ns and hold +0.310 ns; port slacks less the distance from the reference pins to the register ends +0.170 ns (slow setup), +0.454 ns (slow hold), +2.649 ns (fast setup) and +0.172 ns (fast hold); the layout of `make -j4 pnr` at commit bafdf31 gave the same cell, net, DRC, grid, corner slack and clock tree figures, before its summary had the other lines | `make pnr` (`pnr-layout`) |
 | Routed layout netlist equal to the RTL of the same design | proved | proved in two steps on the layout of commit 83d0e80: routed against synthesized, register by register (31 s), and synthesized against RTL with unknown RTL values as don't-care (1,186 s) | `make pnr` (`pnr-equiv`) |
 | Synthesized and routed layout netlists run a top-level test | passes | passes on both netlists of commit 83d0e80 (27 checks each) | `make pnr` (`pnr-gate`) |
 | Every control output known after reset from unknown values | known | 15 of the 17 control outputs unknown before reset with every input at zero, then all 17 known in every one of 5,001 checks, and the 19 data outputs of `dv/gate/data_outputs.txt` known while qualified, on the synthesized and the routed netlist of commit 83d0e80 | `make pnr` (`pnr-reset-check`) |
@@ -173,12 +175,12 @@ cycles (`make test-divstep`).
 ## Release runs
 
 Every release run below was made on commit ed38c79, the design with the deficit rules of the
-design review's cases L27 and L28, except `make synth` and `make pnr`, which were run again on
-commits bafdf31 and 83d0e80 with the layout's checks of the design review's cases L29 to L31. Those
-commits change the layout's and the synthesis's make targets and checks, not the RTL, and later
-commits change the gate checks' result patterns (which the logs of 83d0e80 meet) and documents
-only. `make pnr-gds` and `make pnr-drc` were run on the layout of 83d0e80 as the table says. Wall
-times are those of runs that shared eight processors with each other.
+design review's cases L27 and L28, except the synthesis and layout runs. `make synth` and `make
+-j4 pnr` were run at commit bafdf31, `make pnr` and `make pnr-gds` at commit 83d0e80 with the
+checks of cases L29 to L31, and the unit syntheses at commit 5a098c0. These commits change make
+targets, checks and the reset testbench, not the RTL, and later commits change the gate checks'
+result patterns (which the logs of 83d0e80 meet) and documents only. Wall times are those of runs
+that shared eight processors with each other.
 
 | Target | Result | Wall time |
 | --- | --- | --- |
@@ -198,9 +200,9 @@ times are those of runs that shared eight processors with each other.
 | `make coverage`, `make formal`, `make mutants` | passed in the `.ci/run` of commit bdf8099, whose design is that of ed38c79: 97.7% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks; 54 mutant rows, 52 killed, 1 proved equal, 1 waived | 1 s, 395 s and 165 s on eight processors |
 | `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it, 1,204,816 cells, at commit bafdf31 from a clean clone; its log also passes the stricter synthesis check of commit 83d0e80 | 1,384 s |
 | `make synth-sched SYNTH_MARGIN=0.5` | passed, 0.23 ns beyond the margin, at commit 5a098c0 | under a minute |
-| `make synth-mmul`, `synth-qmgr SYNTH_MARGIN=0.5`, `synth-keygen`, `synth-divstep`, `synth-eccseq` | passed at commit 5a098c0 (0.35, 0.08, 0.22, 0.05 and 0.02 ns to spare) | under a minute each |
-| `make synth-keystore SYNTH_MARGIN=0.5` | failed as listed (Known issues), 0.06 ns beyond the margin, at commit 5a098c0 | under a minute |
-| `make pnr` | passed at commit 83d0e80 from a clean clone: the layout met (Measured results), the routed netlist was proved equal to the RTL, and the gate test and the reset check passed on the synthesized and the routed netlist. `make -j4 pnr` at commit bafdf31, whose layout and checks are the same but for the summary's later lines, passed from another clean clone | 3,004 s; 3,159 s for `make -j4 pnr` |
+| `make synth-mmul`, `synth-qmgr SYNTH_MARGIN=0.5`, `synth-keygen`, `synth-divstep`, `synth-eccseq` | passed at commit 5a098c0 (0.35 ns to spare, 0.08 ns beyond the margin, then 0.22, 0.05 and 0.02 ns to spare) | under a minute each |
+| `make synth-keystore SYNTH_MARGIN=0.5` | failed as listed (Known issues), the 0.5 ns margin missed by 0.06 ns, at commit 5a098c0 | under a minute |
+| `make pnr` | passed at commit 83d0e80 from a clean clone: the layout met (Measured results), the routed netlist was proved equal to the RTL, and the gate test and the reset check passed on the synthesized and the routed netlist. `make -j4 pnr` at commit bafdf31, before the checks of design review case L31 were added, passed from another clean clone with the same layout | 3,004 s; 3,159 s for `make -j4 pnr` |
 | `make pnr-gds` | GDS written, on the layout of commit 83d0e80 | 305 s |
 | `make pnr-drc` | not run (Known issues) | |
 | `make equiv-keystore-split` | proved, at commit 4f3edba, for the split of commit ff9e4d6 against commit 527d1a5; the later claim-cycle change (review case L21) is covered by tests and proofs | 754 s |
@@ -208,9 +210,9 @@ times are those of runs that shared eight processors with each other.
 ## Known issues
 
 - This commit is a release candidate. Every release run of its design passed (Release runs),
-  except `make perf-fair-private`, which fails as listed below, and `make pnr-drc`, which has not
-  run.
-- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it (commit ed38c79)
+  except `make perf-fair-private` and `make synth-keystore SYNTH_MARGIN=0.5`, which fail as listed
+  below, and `make pnr-drc`, which has not run.
+- `make synth` meets 96 MHz with 0.5 ns of setup margin and 0.02 ns beyond it (commits ed38c79 and bafdf31)
   only at high effort. At the default effort the design of commit b11b3a0 missed the margin by
   0.41 ns, so 0.09 ns of it was left, on paths from the cores' operand RAM macros to the RSA sequencer's
   exponent scan and digit registers and on the validator's window check. The estimate moves by
