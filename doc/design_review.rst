@@ -648,16 +648,16 @@ it runs outside CI, in which case the long target is named.
    * - L31
      - The layout's checks could pass a layout that misses: a slack just below zero was printed as
        -0.000 and read as not negative, a corner with no timed path gave a slack far beyond the
-       period and passed, a port without a minimum delay or an untimed endpoint was never looked for, and the
-       port checks took the clock at two reference pins that lay up to 0.098 ns inside our
-       registers' tree ends. A netlist whose synthesis check failed stayed and was laid out by the
+       period and passed, a port without a minimum delay or an untimed endpoint was never looked
+       for, and the port checks took the clock at two reference pins that lay up to 0.098 ns
+       inside our registers' tree ends. A netlist whose synthesis check failed stayed and was laid out by the
        next call, and the reset check would pass if the simulator started the registers known.
      - serious
      - The summary gives the clock's period, the constraint check's warnings, the wiring check,
        supply pins off their net and each corner's port slacks less the distance from the
        reference pins to the register ends, and the layout fails on a period other than 96 MHz,
-       any warning, any negative or untimed slack and any missing checked line and any repeated result line. A failed
-       synthesis removes its netlist, the checks start only from the netlist that the flow read,
+       any warning, any negative or untimed slack, any missing checked line and any repeated
+       result line. A failed synthesis removes its netlist, the checks start only from the netlist that the flow read,
        and the reset check first requires an unknown control output with every input at zero. The
        synthesis check fails on any dropped constraint, a margin not applied and a clock other than
        the constraints'.
