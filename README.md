@@ -138,7 +138,7 @@ Every figure below names the make target that measured it.
 | The same at 2,048 and 4,096 bits | at least 50 keys and messages | equal over 50 keys at 2,048 bits and 50 at 4,096 bits, with e = 3, 2^32 - 5 and 65537 in turn, each key with its own import and CRT signature, every signature equal to Python's and every key record to the model (import 1,412,903, first half 234,968, second half 278,609 at 2,048 bits; 8,952,143, 1,486,772 and 1,649,313 at 4,096 bits), at commit ed38c79. Private Miller-Rabin rounds equal to the cost function over the rounds of `make test-core-full`, at commit ed38c79 | `make test-core-keys-full`, `make test-core-full` |
 | Private ECC operations of a curve take equal core-busy cycles, equal to the cost function | at least 50 keys and messages | 423 of 423 jobs passed, sign and ECDH (X25519) equal over 50 to 54 keys and messages on every curve, imports of P-384 and P-521 equal to the cost function, at commit ed38c79 | `make test-core-ecc-full` |
 | Inversions of one size on the divstep engine take equal cycles, equal to the cost function | none (our own check of constant time, over 50 random inputs at 1,024 and 2,048 bits) | equal over 50 inputs at each size (12,488 and 37,410 cycles, as the closed form of the key generation notes gives, section Cycle counts), every result equal to Python's `pow`, at commit ed38c79 | `make test-divstep-long` |
-| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.7% of lines (2,571/2,632), 98.6% of branches (1,738/1,762), 52 of 52 cover points, at commit bdf8099 | `make coverage` |
+| Line and branch coverage of the RTL, every cover point of the test plan hit | at least 90% each, every point hit | 97.7% of lines (2,571/2,632), 98.6% of branches (1,738/1,762), 52 of 52 cover points, at commits bdf8099 and b9ac732 | `make coverage` |
 | Each job's charge equals the cycles it held cores | exact | exact on every completion of the top-level set, and BUSY equals CHARGED at quiet points | `make test-top` |
 | Default build (four cores) at 96 MHz, slow corner, SRAM macros | meets 96 MHz | meets with 0.5 ns of setup margin and 0.02 ns beyond it at high effort (synthesis estimate of the layout), 1,204,816 cells, 129,476 registers, 22.6 mm², at commits ed38c79 and bafdf31. At commit bafdf31 the latest paths run inside a core's multiplier into its quotient unit (0.020 to 0.046 ns) and from a core's operand RAM macro to the RSA sequencer's digit register (0.049 ns), and no path of the scheduler is among the 16 latest | `make synth` |
 | Multiplier alone at 96 MHz, slow corner | meets 96 MHz | meets, 0.35 ns slack (synthesis estimate), 124,140 cells, at commit f76c540, the same at commit 5a098c0 | `make synth-mmul` |
@@ -197,7 +197,7 @@ that shared eight processors with each other.
 | `make test-top-ecc-full` | passed, 19 tests on P-256, P-384, P-521 and X25519 and the model's checks | 2,955 s |
 | `make test-top-full` | passed, 86 simulator tests (`part_reset_pair_sweep` on the two-core, one-core and default builds among them) and the 21 tests of the top level's Verilator coverage set | 3,160 s |
 | `make test-top-sweep` | passed, 85 tests (17 on each of the min, layout, two_pe, half_bits and default builds) | 3,114 s |
-| `make coverage`, `make formal`, `make mutants` | passed in the `.ci/run` of commit bdf8099, whose design is that of ed38c79: 97.7% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks; 54 mutant rows, 52 killed, 1 proved equal, 1 waived | 1 s, 395 s and 165 s on eight processors |
+| `make coverage`, `make formal`, `make mutants` | passed in the `.ci/run` of commit b9ac732, whose RTL is that of ed38c79: 97.7% of lines, 98.6% of branches, 52 of 52 cover points; 13 proof tasks; 54 mutant rows, 52 killed, 1 proved equal, 1 waived | 3 s, 923 s and 351 s on eight processors |
 | `make synth` | passed at high effort, 96 MHz met with the 0.5 ns margin and 0.02 ns beyond it, 1,204,816 cells, at commit bafdf31 from a clean clone; its log also passes the stricter synthesis check of commit 83d0e80 | 1,384 s |
 | `make synth-sched SYNTH_MARGIN=0.5` | passed, 0.23 ns beyond the margin, at commit 5a098c0 | under a minute |
 | `make synth-mmul`, `synth-qmgr SYNTH_MARGIN=0.5`, `synth-keygen`, `synth-divstep`, `synth-eccseq` | passed at commit 5a098c0 (0.35 ns to spare, 0.08 ns beyond the margin, then 0.22, 0.05 and 0.02 ns to spare) | under a minute each |
@@ -249,14 +249,16 @@ that shared eight processors with each other.
   NW.b1 and split markers at tile edges, and on a small block it reported false pSD.d markers.
   LVS has not been run, because the flow has no LVS step for this PDK and the SRAM macros have no
   netlists.
-- CI meets its aim of half an hour on eight processors but not the 75 minutes on two. The
-  `.ci/run` of commit bdf8099 on a clean clone with an empty `HOME`, on eight processors that ran
-  nothing else, passed in 1,030 s of wall time and 7,584 s of processor time (`make test` 1,028 s,
-  `make formal` 395 s, `make lint` 305 s, `make mutants` 165 s). It has not been run pinned to two
-  processors at this commit. The last such run, of commit 419619d (`taskset -c 0,1`, processors
-  that ran nothing else), passed in 5,283 s of wall time and 10,498 s of processor time, about an
-  hour and a half, and the suite's processor time of about 7,600 s still needs over an hour on
-  two processors by itself.
+- CI misses its aim of half an hour on eight processors and the 75 minutes on two. The `.ci/run`
+  of commit b9ac732 on a clean clone with an empty `HOME`, on eight processors that ran nothing
+  else, passed in 2,060 s of wall time and 15,523 s of processor time (`make test` 2,051 s, `make
+  formal` 923 s, `make lint` 480 s, `make mutants` 351 s). The same suite of commit bdf8099 took
+  1,030 s and 7,584 s on the eight processors of another machine, and the suite has not changed
+  since, so the difference is the machine's. It has not been run pinned to two processors at this
+  commit. The last such run, of commit 419619d (`taskset -c 0,1`, processors that ran nothing
+  else), passed in 5,283 s of wall time and 10,498 s of processor time, about an hour and a half,
+  and the suite's processor time of 7,600 to 15,500 s needs over an hour on two processors by
+  itself.
 - `kg_light_load_long` (`make test-top-keygen-long`) counts a dispatch within 40,000 cycles of the
   P-256 request as within the light-load bound, because its sub-job can be ready no later than
   that, and does not observe the cycle it was ready. Beside RSA-2048 the sub-job was dispatched
