@@ -254,7 +254,7 @@ that shared eight processors with each other.
   else, passed in 2,060 s of wall time and 15,523 s of processor time (`make test` 2,051 s, `make
   formal` 923 s, `make lint` 480 s, `make mutants` 351 s). The same suite of commit bdf8099 took
   1,030 s and 7,584 s on the eight processors of another machine, and the suite has not changed
-  since, so the difference is the machine's. It has not been run pinned to two processors at this
+  since, which points to the machine. It has not been run pinned to two processors at this
   commit. The last such run, of commit 419619d (`taskset -c 0,1`, processors that ran nothing
   else), passed in 5,283 s of wall time and 10,498 s of processor time, about an hour and a half,
   and the suite's processor time of 7,600 to 15,500 s needs over an hour on two processors by
